@@ -1,0 +1,31 @@
+`ifndef CFI_ASSERT_SVH
+`define CFI_ASSERT_SVH
+
+`ifndef SYNTHESIS
+
+`define CFI_ASSERT(name, prop) \
+  name : assert property (@(posedge clk_i) disable iff (!rst_ni) (prop)) \
+    else $error("assertion %s failed in %m", `"name`");
+
+`define CFI_ASSERT_KNOWN(name, sig) \
+  name : assert property (@(posedge clk_i) disable iff (!rst_ni) (!$isunknown(sig))) \
+    else $error("assertion %s failed in %m", `"name`");
+
+`define CFI_ASSERT_HANDSHAKE(name, valid, ready, payload) \
+  name``_hold : assert property (@(posedge clk_i) disable iff (!rst_ni) \
+    ((valid) && !(ready) |=> (valid) && $stable(payload))) \
+    else $error("assertion %s failed in %m", `"name`");
+
+`define CFI_COVER(name, prop) \
+  name : cover property (@(posedge clk_i) disable iff (!rst_ni) (prop));
+
+`else
+
+`define CFI_ASSERT(name, prop)
+`define CFI_ASSERT_KNOWN(name, sig)
+`define CFI_ASSERT_HANDSHAKE(name, valid, ready, payload)
+`define CFI_COVER(name, prop)
+
+`endif
+
+`endif
