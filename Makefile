@@ -1,0 +1,21 @@
+include tools/tools.mk
+
+RTL_F := rtl/cfi.f
+TOP := cfi_top
+
+.PHONY: lint test elab synth formal coverage mutants clean
+
+lint:
+	mkdir -p build
+	verilator --lint-only -Wall -Wno-fatal --top-module $(TOP) rtl/lint.vlt -f $(RTL_F) -f dv/macros.f 2>&1 | tee build/lint.log
+	! grep -q '%Warning\|%Error' build/lint.log
+	slang --top $(TOP) -f $(RTL_F) -f dv/macros.f --lint-only
+
+test:
+	$(RUN_TESTS) dv/tests.list $(TESTS)
+
+elab:
+	$(ELAB)
+
+clean:
+	rm -rf build

@@ -1,0 +1,1 @@
+# behavioural models of the platform memory macros
