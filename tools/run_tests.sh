@@ -1,0 +1,48 @@
+#!/usr/bin/env bash
+# runs every line of a test list in the simulator, in parallel, and prints the tally
+# list format: name top filelist seed status [plusargs...], status is pass or xfail
+set -u
+list=${1:-dv/tests.list}
+filter=${2:-}
+out=build/test
+mkdir -p "$out"
+jobs=${JOBS:-$(nproc)}
+
+run_one() {
+  local name=$1 top=$2 flist=$3 seed=$4 status=$5
+  shift 5
+  local log=build/test/$name.log
+  local start=$SECONDS
+  timeout "${TEST_TIMEOUT:-1200}" poppy sim --timescale 1ns/1ps -f rtl/cfi.f -f dv/macros.f -f "$flist" \
+    --top "$top" --seed "$seed" "$@" >"$log" 2>&1
+  local rc=$?
+  local verdict=FAIL
+  if [ $rc -eq 0 ] && grep -q '^TEST PASSED' "$log" && ! grep -q '^TEST FAILED' "$log"; then
+    verdict=PASS
+  fi
+  if [ "$status" = xfail ]; then
+    [ $verdict = PASS ] && verdict=XPASS || verdict=XFAIL
+  fi
+  printf '%-6s %-40s %4ds rc=%d\n' "$verdict" "$name" $((SECONDS - start)) $rc
+}
+export -f run_one
+
+grep -v '^\s*#' "$list" | grep -v '^\s*$' | { if [ -n "$filter" ]; then grep -E "^\S*($filter)"; else cat; fi; } \
+  | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ | tee "$out/summary.txt"
+
+pass=$(grep -c '^PASS ' "$out/summary.txt")
+fail=$(grep -c '^FAIL ' "$out/summary.txt")
+xfail=$(grep -c '^XFAIL ' "$out/summary.txt")
+xpass=$(grep -c '^XPASS ' "$out/summary.txt")
+total=$((pass + fail + xfail + xpass))
+if [ "$total" -eq 0 ]; then
+  echo "no test ran"
+  exit 1
+fi
+for f in $(grep -E '^(FAIL|XFAIL) ' "$out/summary.txt" | awk '{print $2}'); do
+  echo "--- $f"
+  grep -m 5 -E 'TEST FAILED|Error|error|assert' "build/test/$f.log"
+done
+echo "known failures: $xfail expected, $xpass now passing"
+echo "$((pass + xpass)) passed, $fail failed"
+[ "$fail" -eq 0 ]

@@ -1,0 +1,6 @@
+# simulator, synthesis and equivalence commands; everything else in the Makefile is tool-neutral
+SIM ?= poppy sim
+SIM_FLAGS ?= --timescale 1ns/1ps
+SYNTH ?= gatesyn
+RUN_TESTS ?= bash tools/run_tests.sh
+ELAB ?= bash tools/elab.sh
