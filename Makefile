@@ -1,9 +1,14 @@
+SHELL := /bin/bash
+.SHELLFLAGS := -eo pipefail -c
+
 include tools/tools.mk
 
 RTL_F := rtl/cfi.f
 TOP := cfi_top
 
-.PHONY: lint test elab synth formal coverage mutants clean
+.PHONY: ci lint test elab clean
+
+ci: lint elab test
 
 lint:
 	mkdir -p build
