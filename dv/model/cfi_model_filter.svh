@@ -1,0 +1,67 @@
+class cfi_filter_model;
+
+  int coef[cfi_pkg::CoefPages][cfi_pkg::BasisMax][cfi_pkg::EnsMax];
+
+  // projection sum is in units of 2^-22, c is kept in units of 2^-9
+  localparam int ProjShift = cfi_pkg::CoefFrac - cfi_pkg::ProjFrac;
+  // c * b is in units of 2^-31, y is kept in units of 2^-5
+  localparam int SubShift = cfi_pkg::ProjFrac + cfi_pkg::CoefFrac - cfi_pkg::FiltFrac;
+
+  function new();
+    foreach (coef[p, k, n]) coef[p][k][n] = 0;
+  endfunction
+
+  static function longint round_shift(longint value, int shift);
+    return (value + (longint'(1) <<< (shift - 1))) >>> shift;
+  endfunction
+
+  static function int sign_extend(longint value, int width);
+    longint mask;
+    mask = (longint'(1) <<< width) - 1;
+    value = value & mask;
+    if (value[width-1]) value = value - (longint'(1) <<< width);
+    return int'(value);
+  endfunction
+
+  static function longint saturate(longint value, int width);
+    longint high;
+    high = (longint'(1) <<< (width - 1)) - 1;
+    if (value > high) return high;
+    if (value < -high - 1) return -high - 1;
+    return value;
+  endfunction
+
+  function void write_coef(int page, int k, int n, int value);
+    coef[page][k][n] = sign_extend(value, cfi_pkg::CoefW);
+  endfunction
+
+  function longint project(int ensemble, int page, int k, int x[]);
+    longint acc;
+    acc = 0;
+    for (int n = 0; n < ensemble; n++) acc += longint'(coef[page][k][n]) * longint'(x[n]);
+    return saturate(round_shift(acc, ProjShift), cfi_pkg::ProjW);
+  endfunction
+
+  function void subtract(int ensemble, int order, int page, int x[], longint c[], ref int y[]);
+    longint acc;
+    y = new[ensemble];
+    for (int n = 0; n < ensemble; n++) begin
+      acc = longint'(x[n]) <<< (cfi_pkg::ProjFrac + cfi_pkg::CoefFrac);
+      for (int k = 0; k <= order; k++) acc -= c[k] * longint'(coef[page][k][n]);
+      y[n] = int'(saturate(round_shift(acc, SubShift), cfi_pkg::FiltW));
+    end
+  endfunction
+
+  function void run(int ensemble, int order, int page, int xi[], int xq[], ref int yi[], ref int yq[]);
+    longint ci[], cq[];
+    ci = new[order + 1];
+    cq = new[order + 1];
+    for (int k = 0; k <= order; k++) begin
+      ci[k] = project(ensemble, page, k, xi);
+      cq[k] = project(ensemble, page, k, xq);
+    end
+    subtract(ensemble, order, page, xi, ci, yi);
+    subtract(ensemble, order, page, xq, cq, yq);
+  endfunction
+
+endclass
