@@ -2,4 +2,6 @@
 rtl/cfi_pkg.sv
 rtl/cfi_skid.sv
 rtl/cfi_fifo.sv
+rtl/cfi_sram_1p.sv
+rtl/cfi_sram_1r1w.sv
 rtl/cfi_top.sv
