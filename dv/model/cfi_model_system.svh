@@ -1,0 +1,377 @@
+class cfi_system_model;
+
+  cfi_model_regs regs;
+  cfi_filter_model filter;
+  cfi_model_output output_stage;
+
+  // control
+  bit enable;
+  bit pending;
+  cfi_cfg_t active;
+  logic [IrqW-1:0] irq_status;
+  logic [IrqW-1:0] irq_enable;
+  longint unsigned counters[NumCounters];
+  int coef_image[CoefPages][BasisMax][EnsMax];
+
+  // ingest
+  bit frame_open;
+  int slot;
+  bit in_group;
+  int position;
+  int group_size;
+  int firing_size;
+  int sample_i[];
+  int sample_q[];
+  cfi_model_frame frame;
+  int frames_opened;
+
+  // set by the testbench once every expected write has been seen and every frame reported
+  bit drained;
+
+  // expectations
+  cfi_exp_record_t records[$];
+  cfi_exp_burst_t bursts[$];
+  int frames_closed;
+  int frames_aborted;
+  int violations;
+  bit verbose;
+
+  function new(int addr_width);
+    regs = new();
+    filter = new();
+    output_stage = new(addr_width);
+    foreach (coef_image[p, k, n]) coef_image[p][k][n] = 0;
+    sample_i = new[GroupMax];
+    sample_q = new[GroupMax];
+    verbose = 0;
+    reset();
+  endfunction
+
+  // everything but the coefficient store
+  function void reset();
+    regs.reset();
+    enable = 0;
+    pending = 0;
+    active = CfgReset;
+    irq_status = '0;
+    irq_enable = '0;
+    foreach (counters[i]) counters[i] = 0;
+    frame_open = 0;
+    slot = 0;
+    in_group = 0;
+    position = 0;
+    frame = null;
+    records.delete();
+    bursts.delete();
+    drained = 1;
+  endfunction
+
+  function void violation(string text);
+    violations++;
+    $error("model: %s", text);
+  endfunction
+
+  function void count(cfi_count_e which);
+    if (counters[which] != 64'hFFFF_FFFF) counters[which]++;
+  endfunction
+
+  function void raise(cfi_irq_e bit_index);
+    irq_status[bit_index] = 1'b1;
+  endfunction
+
+  function cfi_cfg_t shadow_cfg();
+    return regs.cfg();
+  endfunction
+
+  function void apply_commit();
+    active = regs.cfg();
+    pending = 0;
+    if (verbose) $display("model: commit applied, %s", cfi_cfg_string(active));
+  endfunction
+
+  // pending request against the registered legal flag
+  function void check_pending();
+    if (!pending) return;
+    if (!cfi_cfg_legal(regs.cfg())) begin
+      pending = 0;
+      raise(IrqConfig);
+      if (verbose) $display("model: commit refused, %s", cfi_cfg_string(regs.cfg()));
+    end else if (!enable) begin
+      apply_commit();
+    end
+  endfunction
+
+  // framing
+  function void open_frame();
+    if (pending) apply_commit();
+    frame = new(active, frames_opened);
+    frames_opened++;
+    frame_open = 1;
+    slot = 0;
+    if (verbose) $display("model: frame %0d opened, %s", frame.index, cfi_cfg_string(active));
+  endfunction
+
+  function void close_frame(bit aborted);
+    int flash_lines;
+    frame.aborted = aborted;
+    output_stage.close(frame, records, bursts, flash_lines);
+    repeat (flash_lines) count(CountFlash);
+    count(CountFrames);
+    raise(IrqDone);
+    if (aborted) begin
+      raise(IrqAborted);
+      frames_aborted++;
+    end
+    frames_closed++;
+    if (verbose) $display("model: frame %0d closed%s", frame.index, aborted ? " by abort" : "");
+    frame_open = 0;
+    slot = 0;
+  endfunction
+
+  function void end_slot();
+    slot++;
+    if (slot == int'(frame.cfg.groups)) close_frame(0);
+  endfunction
+
+  function void start_group(logic [31:0] tdata);
+    if (!frame_open) open_frame();
+    firing_size = int'(frame.cfg.gates) * int'(frame.cfg.beams);
+    group_size = int'(frame.cfg.ensemble) * firing_size;
+    in_group = 1;
+    position = 0;
+    store(tdata);
+  endfunction
+
+  function void store(logic [31:0] tdata);
+    sample_i[position] = int'($signed(tdata[15:0]));
+    sample_q[position] = int'($signed(tdata[31:16]));
+    position++;
+    if (position == group_size) complete_group();
+  endfunction
+
+  function void drop_group();
+    count(CountDropped);
+    raise(IrqDropped);
+    in_group = 0;
+    if (verbose) $display("model: group in slot %0d dropped at beat %0d", slot, position);
+    end_slot();
+  endfunction
+
+  // corner turn: beam outer, gate middle, firing inner
+  function void complete_group();
+    cfi_cfg_t cfg;
+    int ensemble;
+    int gates;
+    int beams;
+    cfg = frame.cfg;
+    ensemble = int'(cfg.ensemble);
+    gates = int'(cfg.gates);
+    beams = int'(cfg.beams);
+    for (int beam = 0; beam < beams; beam++) begin
+      int line;
+      line = slot * beams + beam;
+      frame.lines[line] = new[gates];
+      frame.line_valid[line] = 1;
+      for (int gate = 0; gate < gates; gate++) begin
+        int xi[];
+        int xq[];
+        int yi[];
+        int yq[];
+        longint r0;
+        longint r1_re;
+        longint r1_im;
+        xi = new[ensemble];
+        xq = new[ensemble];
+        for (int e = 0; e < ensemble; e++) begin
+          xi[e] = sample_i[e * firing_size + gate * beams + beam];
+          xq[e] = sample_q[e * firing_size + gate * beams + beam];
+        end
+        filter.run(ensemble, int'(cfg.order), int'(cfg.page), xi, xq, yi, yq);
+        cfi_acf_model::run(ensemble, yi, yq, r0, r1_re, r1_im);
+        frame.lines[line][gate] = '{r0: r0, r1_re: r1_re, r1_im: r1_im};
+      end
+    end
+    count(CountAccepted);
+    in_group = 0;
+    if (verbose) $display("model: group in slot %0d of frame %0d accepted", slot, frame.index);
+    end_slot();
+  endfunction
+
+  function void beat(logic [1:0] tuser, logic [31:0] tdata);
+    drained = 0;
+    if (!enable) begin
+      violation("beat accepted while ENABLE is 0");
+      return;
+    end
+    if (tuser[1]) begin
+      if (in_group) drop_group();
+      start_group(tdata);
+    end else if (!in_group) begin
+      count(CountDiscarded);
+    end else if (tuser[0] != (position % firing_size == 0)) begin
+      drop_group();
+      count(CountDiscarded);
+    end else begin
+      store(tdata);
+    end
+  endfunction
+
+  function void abort();
+    if (!frame_open) return;
+    if (in_group) begin
+      count(CountDropped);
+      raise(IrqDropped);
+      in_group = 0;
+    end
+    close_frame(1);
+  endfunction
+
+  // 1 in use, 0 free, -1 not decided at this level
+  function int page_in_use(int page);
+    if (enable && int'(active.page) == page) return 1;
+    if (enable && pending && int'(regs.cfg().page) == page) return 1;
+    if (in_group && int'(frame.cfg.page) == page) return 1;
+    if (drained) return 0;
+    return -1;
+  endfunction
+
+  static function bit is_counter(int offset);
+    return offset >= RegGroupsAccepted && offset <= RegAxiErrors;
+  endfunction
+
+  // coefficient window decode, -1 when the address is outside it
+  static function int coef_decode(int offset, output int page, output int k, output int n);
+    int inside_page;
+    if (offset < RegCoefBase) return -1;
+    page = (offset - RegCoefBase) / RegCoefPageStride;
+    inside_page = (offset - RegCoefBase) % RegCoefPageStride;
+    k = inside_page / RegCoefVectorStride;
+    n = (inside_page % RegCoefVectorStride) / 4;
+    if (page >= CoefPages || k >= BasisMax) return -1;
+    return 1;
+  endfunction
+
+  // returns the expected PSLVERR, or -1 where the specification leaves it open
+  function int apb_write(int addr, logic [31:0] data, logic [3:0] strb, bit observed_slverr);
+    int offset;
+    int page;
+    int k;
+    int n;
+    offset = addr & ~3;
+    if (offset == RegControl) begin
+      if (strb[0]) begin
+        if (enable && !data[CtrlEnableBit]) begin
+          abort();
+          enable = 0;
+          drained = 0;
+        end else if (!enable && data[CtrlEnableBit]) begin
+          enable = 1;
+          frame_open = 0;
+          slot = 0;
+          in_group = 0;
+        end
+        if (data[CtrlCommitBit]) pending = 1;
+      end
+      check_pending();
+      return 0;
+    end
+    if (offset == RegIrqStatus) begin
+      if (strb[0]) irq_status &= ~data[IrqW-1:0];
+      return 0;
+    end
+    if (offset == RegIrqEnable) begin
+      if (strb[0]) irq_enable = data[IrqW-1:0];
+      return 0;
+    end
+    if (cfi_model_regs::is_shadow(offset)) begin
+      regs.write(offset, data, strb);
+      check_pending();
+      return 0;
+    end
+    if (is_counter(offset)) begin
+      counters[(offset - RegGroupsAccepted) / 4] = 0;
+      return 0;
+    end
+    if (offset == RegId || offset == RegStatus) return -1;
+    if (coef_decode(offset, page, k, n) > 0) begin
+      int in_use;
+      bit refused;
+      in_use = page_in_use(page);
+      refused = in_use < 0 ? observed_slverr : in_use[0];
+      if (refused) begin
+        raise(IrqCoef);
+      end else begin
+        logic [23:0] value;
+        value = coef_image[page][k][n];
+        for (int lane = 0; lane < 3; lane++) if (strb[lane]) value[8*lane+:8] = data[8*lane+:8];
+        coef_image[page][k][n] = int'(value);
+        filter.write_coef(page, k, n, int'(value));
+      end
+      return in_use;
+    end
+    return 1;
+  endfunction
+
+  // expected read data and the mask of bits the model can vouch for at this point
+  function logic [31:0] read_expect(int addr, output logic [31:0] mask, output bit slverr);
+    int offset;
+    int page;
+    int k;
+    int n;
+    logic [31:0] value;
+    offset = addr & ~3;
+    slverr = 0;
+    mask = 32'hFFFF_FFFF;
+    value = '0;
+    if (offset == RegId) return BlockId;
+    if (offset == RegControl) begin
+      value[CtrlEnableBit] = enable;
+      value[CtrlCommitBit] = pending;
+      return value;
+    end
+    if (offset == RegStatus) begin
+      int use0;
+      int use1;
+      value[StatusEnabledBit] = enable;
+      value[StatusCommitBit] = pending;
+      value[StatusFrameBit] = frame_open;
+      use0 = page_in_use(0);
+      use1 = page_in_use(1);
+      value[3] = use0 > 0;
+      value[4] = use1 > 0;
+      if (use0 < 0) mask[3] = 0;
+      if (use1 < 0) mask[4] = 0;
+      return value;
+    end
+    if (offset == RegIrqStatus) begin
+      value[IrqW-1:0] = irq_status;
+      if (!drained) mask = 32'hFFFF_FFFF & ~32'h0000_0027;
+      return value;
+    end
+    if (offset == RegIrqEnable) return 32'(irq_enable);
+    if (cfi_model_regs::is_shadow(offset)) return regs.read(offset);
+    if (is_counter(offset)) begin
+      if (!drained) mask = '0;
+      return counters[(offset - RegGroupsAccepted) / 4][31:0];
+    end
+    if (coef_decode(offset, page, k, n) > 0) return '0;
+    slverr = 1;
+    return '0;
+  endfunction
+
+  function void b_response(logic [1:0] resp);
+    if (resp != RespOkay) begin
+      count(CountAxi);
+      raise(IrqAxi);
+    end
+  endfunction
+
+  function logic irq_done();
+    return irq_status[IrqDone] & irq_enable[IrqDone];
+  endfunction
+
+  function logic irq_error();
+    return |(irq_status & irq_enable & IrqErrorMask);
+  endfunction
+
+endclass

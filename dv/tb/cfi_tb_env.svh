@@ -1,0 +1,274 @@
+class cfi_env;
+
+  virtual cfi_clock_if clock_vif;
+  virtual cfi_axis_if axis_vif;
+  virtual cfi_apb_if apb_vif;
+  virtual cfi_axi_if axi_vif;
+
+  cfi_system_model model;
+  cfi_stream_driver stream;
+  cfi_apb_driver apb;
+  cfi_axi_memory memory;
+  cfi_scoreboard scoreboard;
+
+  string test_name;
+  longint cycle;
+  longint watchdog_limit;
+  longint drain_limit;
+  int reads_checked;
+  bit finished;
+
+  function new(virtual cfi_clock_if clock_vif, virtual cfi_axis_if axis_vif, virtual cfi_apb_if apb_vif,
+               virtual cfi_axi_if axi_vif, logic [3:0] axi_id);
+    this.clock_vif = clock_vif;
+    this.axis_vif = axis_vif;
+    this.apb_vif = apb_vif;
+    this.axi_vif = axi_vif;
+    model = new(40);
+    scoreboard = new(model);
+    stream = new(axis_vif);
+    apb = new(apb_vif);
+    memory = new(axi_vif, axi_id);
+    memory.scoreboard = scoreboard;
+    memory.model = model;
+    watchdog_limit = 2000000;
+    drain_limit = 400000;
+    if ($value$plusargs("watchdog=%d", watchdog_limit)) $display("watchdog at %0d cycles", watchdog_limit);
+    if ($test$plusargs("verbose")) model.verbose = 1;
+  endfunction
+
+  function void error(string text);
+    cfi_tb_report::error(text);
+  endfunction
+
+  task start();
+    apb.idle();
+    fork
+      monitor();
+      stream.run();
+      memory.run();
+      watchdog();
+    join_none
+  endtask
+
+  // reset held for a number of cycles, released on a clock edge
+  task reset_dut(int cycles = 8);
+    clock_vif.rst_n <= 1'b0;
+    stream.flush();
+    repeat (cycles) @(posedge clock_vif.clk);
+    clock_vif.rst_n <= 1'b1;
+    @(posedge clock_vif.clk);
+  endtask
+
+  task watchdog();
+    forever begin
+      @(posedge clock_vif.clk);
+      if (cycle == watchdog_limit) begin
+        error($sformatf("watchdog: %0d cycles", cycle));
+        conclude();
+      end
+    end
+  endtask
+
+  function void check_read(int addr, logic [31:0] data, bit slverr);
+    logic [31:0] expected;
+    logic [31:0] mask;
+    bit expected_slverr;
+    expected = model.read_expect(addr, mask, expected_slverr);
+    reads_checked++;
+    if (((data ^ expected) & mask) != 0 || $isunknown(data & mask))
+      error($sformatf("apb read %03h: expected %08h (mask %08h), seen %08h", addr, expected, mask, data));
+    if (slverr != expected_slverr)
+      error($sformatf("apb read %03h: PSLVERR %b, expected %b", addr, slverr, expected_slverr));
+  endfunction
+
+  // reads see the state before the edge, beats go before writes of the same edge
+  task monitor();
+    forever begin
+      bit apb_done;
+      @(posedge clock_vif.clk);
+      cycle++;
+      if (clock_vif.rst_n !== 1'b1) begin
+        if (axis_vif.tready !== 1'b0) error("TREADY not low in reset");
+        if (apb_vif.pready !== 1'b0) error("PREADY not low in reset");
+        if (apb_vif.irq_done !== 1'b0 || apb_vif.irq_error !== 1'b0) error("interrupt not low in reset");
+        model.reset();
+        scoreboard.flush();
+        continue;
+      end
+      if ($isunknown(axis_vif.tready)) error("TREADY unknown");
+      if ($isunknown(apb_vif.irq_done) || $isunknown(apb_vif.irq_error)) error("interrupt unknown");
+      apb_done = apb_vif.psel === 1'b1 && apb_vif.penable === 1'b1 && apb_vif.pready === 1'b1;
+      if (apb_done && !apb_vif.pwrite) check_read(apb_vif.paddr, apb_vif.prdata, apb_vif.pslverr);
+      if (axis_vif.tvalid === 1'b1 && axis_vif.tready === 1'b1) begin
+        model.beat(axis_vif.tuser, axis_vif.tdata);
+        scoreboard.compare();
+      end
+      if (apb_done && apb_vif.pwrite) begin
+        int expected;
+        expected = model.apb_write(apb_vif.paddr, apb_vif.pwdata, apb_vif.pstrb, apb_vif.pslverr);
+        if (expected >= 0 && expected != apb_vif.pslverr)
+          error($sformatf("apb write %03h data %08h: PSLVERR %b, expected %0d", apb_vif.paddr,
+                          apb_vif.pwdata, apb_vif.pslverr, expected));
+        scoreboard.compare();
+      end
+    end
+  endtask
+
+  // register access
+  task write(int addr, logic [31:0] data, logic [3:0] strb = 4'hF, output bit slverr);
+    logic [31:0] rdata;
+    apb.access(1'b1, addr, data, strb, rdata, slverr);
+  endtask
+
+  task write_reg(int addr, logic [31:0] data);
+    bit slverr;
+    write(addr, data, 4'hF, slverr);
+  endtask
+
+  task read(int addr, output logic [31:0] data);
+    bit slverr;
+    apb.access(1'b0, addr, '0, '0, data, slverr);
+  endtask
+
+  task program_cfg(cfi_cfg_t cfg);
+    int offsets[$];
+    logic [31:0] data[$];
+    cfi_model_regs::image(cfg, offsets, data);
+    foreach (offsets[i]) write_reg(offsets[i], data[i]);
+  endtask
+
+  task set_control(bit enable, bit commit);
+    write_reg(RegControl, {30'd0, commit, enable});
+  endtask
+
+  task commit();
+    set_control(model.enable, 1'b1);
+  endtask
+
+  task enable();
+    set_control(1'b1, 1'b0);
+    stream.clear_stalls();
+  endtask
+
+  task disable_block();
+    set_control(1'b0, 1'b0);
+  endtask
+
+  function int coef_addr(int page, int k, int n);
+    return RegCoefBase + page * RegCoefPageStride + k * RegCoefVectorStride + 4 * n;
+  endfunction
+
+  // returns the number of refused writes
+  task load_basis(int page, cfi_basis_t coef, output int refused);
+    refused = 0;
+    for (int k = 0; k < BasisMax; k++)
+      for (int n = 0; n < EnsMax; n++) begin
+        bit slverr;
+        write(coef_addr(page, k, n), 32'(coef[k][n]) & 32'h00FF_FFFF, 4'hF, slverr);
+        refused += slverr;
+      end
+  endtask
+
+  task load_polynomial(int page, int ensemble, int order);
+    cfi_basis_t coef;
+    int refused;
+    cfi_basis::polynomial(ensemble, order, coef);
+    load_basis(page, coef, refused);
+    if (refused != 0) error($sformatf("%0d coefficient writes refused on page %0d", refused, page));
+  endtask
+
+  // program, load the basis, commit while disabled and enable
+  task setup(cfi_cfg_t cfg, bit random_basis = 0);
+    cfi_basis_t coef;
+    int refused;
+    if (random_basis) cfi_basis::random_orthonormal(int'(cfg.ensemble), int'(cfg.order), coef);
+    else cfi_basis::polynomial(int'(cfg.ensemble), int'(cfg.order), coef);
+    load_basis(int'(cfg.page), coef, refused);
+    if (refused != 0) error($sformatf("%0d coefficient writes refused on page %0d", refused, cfg.page));
+    write_reg(RegIrqEnable, 32'h3F);
+    program_cfg(cfg);
+    commit();
+    enable();
+  endtask
+
+  task send(cfi_tb_group group);
+    stream.send(group);
+  endtask
+
+  task wait_cycles(int cycles);
+    repeat (cycles) @(posedge clock_vif.clk);
+  endtask
+
+  task wait_stream_idle();
+    while (!stream.idle()) @(posedge clock_vif.clk);
+    @(posedge clock_vif.clk);
+  endtask
+
+  // every expected write seen, memory quiet and every frame reported
+  task wait_drained();
+    longint start;
+    logic [31:0] frames;
+    start = cycle;
+    wait_stream_idle();
+    while (!(scoreboard.settled() && memory.idle())) begin
+      @(posedge clock_vif.clk);
+      if (cycle - start > drain_limit) begin
+        error($sformatf("drain: no progress after %0d cycles, %0d records and %0d bursts expected, %0d outstanding",
+                        drain_limit, model.records.size(), model.bursts.size(), memory.outstanding));
+        scoreboard.report_leftovers();
+        conclude();
+      end
+    end
+    forever begin
+      read(RegFramesDone, frames);
+      if (longint'(frames) >= model.counters[CountFrames]) break;
+      if (cycle - start > drain_limit) begin
+        error($sformatf("drain: FRAMES_DONE %0d, expected %0d", frames, model.counters[CountFrames]));
+        break;
+      end
+      wait_cycles(16);
+    end
+    wait_cycles(16);
+    model.drained = 1;
+  endtask
+
+  // every register checked against the model, interrupt pins included
+  task check_registers();
+    logic [31:0] data;
+    int offsets[$];
+    offsets = '{RegId, RegControl, RegStatus, RegIrqStatus, RegIrqEnable, RegGroupsAccepted,
+                RegGroupsDropped, RegBeatsDiscarded, RegFramesDone, RegFlashLines, RegAxiErrors};
+    foreach (offsets[i]) read(offsets[i], data);
+    if (apb_vif.irq_done !== model.irq_done())
+      error($sformatf("irq_done_o %b, expected %b", apb_vif.irq_done, model.irq_done()));
+    if (apb_vif.irq_error !== model.irq_error())
+      error($sformatf("irq_error_o %b, expected %b", apb_vif.irq_error, model.irq_error()));
+  endtask
+
+  function void summary();
+    $display("summary: %0d beats, %0d records and %0d bursts matched, %0d frames (%0d aborted), %0d reads checked, max outstanding %0d",
+             stream.accepted, scoreboard.records_matched, scoreboard.bursts_matched, model.frames_closed,
+             model.frames_aborted, reads_checked, memory.max_outstanding);
+    $display("counters: accepted %0d dropped %0d discarded %0d frames %0d flash %0d axi %0d",
+             model.counters[CountAccepted], model.counters[CountDropped], model.counters[CountDiscarded],
+             model.counters[CountFrames], model.counters[CountFlash], model.counters[CountAxi]);
+  endfunction
+
+  function void conclude();
+    if (finished) return;
+    finished = 1;
+    summary();
+    if (cfi_tb_report::errors == 0 && model.violations == 0) $display("TEST PASSED");
+    else $display("TEST FAILED (%0d errors)", cfi_tb_report::errors + model.violations);
+    $finish;
+  endfunction
+
+  task finish();
+    wait_drained();
+    check_registers();
+    scoreboard.report_leftovers();
+    conclude();
+  endtask
+
+endclass

@@ -1,0 +1,48 @@
+virtual class cfi_test_base;
+
+  cfi_env env;
+
+  function void attach(cfi_env env);
+    this.env = env;
+  endfunction
+
+  pure virtual task body();
+
+  // knobs that a test may set before reset
+  virtual function void configure();
+  endfunction
+
+  function void error(string text);
+    cfi_tb_report::error(text);
+  endfunction
+
+  function void expect_records(longint minimum);
+    if (env.scoreboard.records_matched < minimum)
+      error($sformatf("only %0d records matched, at least %0d expected", env.scoreboard.records_matched,
+                      minimum));
+  endfunction
+
+  task send_group(cfi_cfg_t cfg, cfi_group_kind_e kind = GroupGood, int position = 0,
+                  cfi_data_kind_e data = DataRandom);
+    env.send(cfi_tb_source::make(cfg, kind, position, data));
+  endtask
+
+  task send_groups(cfi_cfg_t cfg, int count, cfi_data_kind_e data = DataRandom);
+    repeat (count) send_group(cfg, GroupGood, 0, data);
+  endtask
+
+  task check_stalls(string label, longint limit = 0);
+    $display("throughput: %s stalls=%0d", label, env.stream.stalls);
+    if (env.stream.stalls > limit)
+      error($sformatf("throughput: %s stalled %0d cycles, limit %0d", label, env.stream.stalls, limit));
+  endtask
+
+  task run();
+    configure();
+    env.start();
+    env.reset_dut();
+    body();
+    env.finish();
+  endtask
+
+endclass
