@@ -1,0 +1,3 @@
++incdir+dv/model
+dv/model/cfi_model_pkg.sv
+dv/unit/tb_spatial_avg.sv
