@@ -85,9 +85,11 @@ module cfi_top
   cfi_iq_t ct_write_data;
   logic ct_write_release;
   logic ct_write_ready;
+  logic ct_write_ready_swap;
   logic desc_valid;
   logic desc_ready;
   cfi_ctx_t desc_ctx;
+  logic [GroupW-1:0] desc_firing_len;
 
   // streams
   logic sample_valid;
@@ -172,25 +174,29 @@ module cfi_top
     .write_data_o       (ct_write_data),
     .write_release_o    (ct_write_release),
     .write_ready_i      (ct_write_ready),
+    .write_ready_swap_i (ct_write_ready_swap),
     .desc_valid_o       (desc_valid),
     .desc_ready_i       (desc_ready),
-    .desc_ctx_o         (desc_ctx)
+    .desc_ctx_o         (desc_ctx),
+    .desc_firing_len_o  (desc_firing_len)
   );
 
   cfi_corner_turn u_corner_turn (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .write_i         (ct_write),
-    .write_addr_i    (ct_write_addr),
-    .write_data_i    (ct_write_data),
-    .write_release_i (ct_write_release),
-    .write_ready_o   (ct_write_ready),
-    .desc_valid_i    (desc_valid),
-    .desc_ready_o    (desc_ready),
-    .desc_ctx_i      (desc_ctx),
-    .m_valid_o       (sample_valid),
-    .m_ready_i       (sample_ready),
-    .m_beat_o        (sample_beat)
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .write_i            (ct_write),
+    .write_addr_i       (ct_write_addr),
+    .write_data_i       (ct_write_data),
+    .write_release_i    (ct_write_release),
+    .write_ready_o      (ct_write_ready),
+    .write_ready_swap_o (ct_write_ready_swap),
+    .desc_valid_i       (desc_valid),
+    .desc_ready_o       (desc_ready),
+    .desc_ctx_i         (desc_ctx),
+    .desc_firing_len_i  (desc_firing_len),
+    .m_valid_o          (sample_valid),
+    .m_ready_i          (sample_ready),
+    .m_beat_o           (sample_beat)
   );
 
   cfi_wall_filter u_wall_filter (
