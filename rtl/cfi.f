@@ -6,4 +6,7 @@ rtl/cfi_sram_1p.sv
 rtl/cfi_sram_1r1w.sv
 rtl/cfi_ingest.sv
 rtl/cfi_corner_turn.sv
+rtl/cfi_postproc.sv
+rtl/cfi_aw_planner.sv
+rtl/cfi_axi_writer.sv
 rtl/cfi_top.sv
