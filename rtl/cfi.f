@@ -4,6 +4,8 @@ rtl/cfi_skid.sv
 rtl/cfi_fifo.sv
 rtl/cfi_sram_1p.sv
 rtl/cfi_sram_1r1w.sv
+rtl/cfi_ctrl_coef.sv
+rtl/cfi_ctrl.sv
 rtl/cfi_ingest.sv
 rtl/cfi_corner_turn.sv
 rtl/cfi_postproc.sv

@@ -109,6 +109,14 @@ package cfi_pkg;
   localparam int unsigned StatusEnabledBit = 0;
   localparam int unsigned StatusCommitBit = 1;
   localparam int unsigned StatusFrameBit = 2;
+  localparam int unsigned StatusPageLsb = 3;
+
+  // shadow register fields
+  localparam int unsigned FilterPageBit = 8;
+  localparam int unsigned KernelLateralLsb = 8;
+  localparam int unsigned RejectTissueLsb = 16;
+  localparam int unsigned FlashCountLsb = 16;
+  localparam int unsigned AlignLsb = 4;
 
   typedef enum logic [2:0] {
     IrqDone = 3'd0,
