@@ -11,4 +11,9 @@ rtl/cfi_corner_turn.sv
 rtl/cfi_postproc.sv
 rtl/cfi_aw_planner.sv
 rtl/cfi_axi_writer.sv
+rtl/cfi_wf_mult.sv
+rtl/cfi_wf_proj.sv
+rtl/cfi_wf_sub.sv
+rtl/cfi_wall_filter.sv
+rtl/cfi_autocorr.sv
 rtl/cfi_top.sv

@@ -1,0 +1,556 @@
+`include "cfi_assert.svh"
+
+module cfi_wall_filter
+  import cfi_pkg::*;
+(
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  logic                             s_valid_i,
+    output logic                             s_ready_o,
+    input  cfi_sample_beat_t                 s_beat_i,
+    output logic                             proj_coef_read_o,
+    output logic             [CoefAddrW-1:0] proj_coef_addr_o,
+    input  logic             [ CoefRowW-1:0] proj_coef_data_i,
+    output logic                             sub_coef_read_o,
+    output logic             [CoefAddrW-1:0] sub_coef_addr_o,
+    input  logic             [ CoefRowW-1:0] sub_coef_data_i,
+    output logic                             page_release_o,
+    output logic                             page_release_page_o,
+    output logic                             m_valid_o,
+    input  logic                             m_ready_i,
+    output cfi_filt_beat_t                   m_beat_o
+);
+
+  localparam int unsigned Slots = 3;
+  localparam int unsigned BufferSlotW = 2;
+  localparam int unsigned CtxDepth = 4;
+  localparam int unsigned QueueDepth = 8;
+  localparam int unsigned OutDepth = 12;
+  localparam int unsigned CreditW = $clog2(OutDepth + 1);
+  localparam int unsigned CoefStage = CoefReadLatency;
+  localparam int unsigned MultStages = 2;
+  localparam int unsigned TreeStages = 3;
+  localparam int unsigned OutStage = CoefStage + MultStages + TreeStages;
+
+  typedef struct packed {
+    logic token;
+    logic group_last;
+    logic [BufferSlotW-1:0] slot;
+    logic [EnsW-1:0] ensemble;
+    logic [OrderW-1:0] order;
+    logic page;
+    cfi_sample_mark_t mark;
+  } ens_desc_t;
+
+  typedef struct packed {
+    ens_desc_t desc;
+    logic [EnsIdxW-1:0] index;
+    logic first;
+    logic last;
+    cfi_iq_t x;
+  } proj_stage_t;
+
+  typedef struct packed {
+    logic token;
+    logic group_last;
+    logic first;
+    logic [BufferSlotW-1:0] slot;
+    logic [EnsIdxW-1:0] index;
+    logic page;
+    logic [OrderW-1:0] order;
+    cfi_sample_mark_t mark;
+  } sub_stage_t;
+
+  typedef struct packed {
+    logic group_last;
+    cfi_sample_mark_t mark;
+    cfi_filt_t y;
+  } out_entry_t;
+
+  function automatic logic [BufferSlotW-1:0] next_slot(logic [BufferSlotW-1:0] slot);
+    return (slot == BufferSlotW'(Slots - 1)) ? '0 : slot + 1'b1;
+  endfunction
+
+  // input buffer
+  logic in_valid;
+  logic in_ready;
+  logic in_accept;
+  cfi_sample_beat_t in_beat;
+
+  cfi_skid #(
+      .Width($bits(cfi_sample_beat_t))
+  ) u_skid (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .s_valid_i(s_valid_i),
+      .s_ready_o(s_ready_o),
+      .s_data_i (s_beat_i),
+      .m_valid_o(in_valid),
+      .m_ready_i(in_ready),
+      .m_data_o (in_beat)
+  );
+
+  // group context
+  logic ctx_push;
+  logic ctx_pop;
+  logic ctx_full;
+  logic ctx_empty;
+  logic [$clog2(CtxDepth+1)-1:0] ctx_count;
+  cfi_ctx_t ctx_head;
+
+  // ensemble queue between the passes
+  logic queue_push;
+  logic queue_pop;
+  logic queue_empty;
+  logic queue_full;
+  logic [$clog2(QueueDepth+1)-1:0] queue_count;
+  ens_desc_t queue_head;
+
+  // subtraction sequencer
+  logic seq_valid_q;
+  ens_desc_t seq_desc_q;
+  logic [EnsIdxW-1:0] seq_index_q;
+  logic seq_last;
+  logic seq_issue;
+  logic seq_done;
+  logic [CreditW-1:0] credit_q;
+
+  // writer state
+  logic [EnsW-1:0] group_ensemble_q;
+  logic [OrderW-1:0] group_order_q;
+  logic group_page_q;
+  logic [BufferSlotW-1:0] write_slot_q;
+  logic [EnsIdxW-1:0] write_index_q;
+  cfi_sample_mark_t seen_q;
+  logic [Slots-1:0] pending_q;
+
+  logic in_token;
+  logic in_group_first;
+  logic [EnsW-1:0] in_ensemble;
+  logic [OrderW-1:0] in_order;
+  logic in_page;
+  logic in_last;
+  cfi_sample_mark_t in_seen;
+  logic overwrite_ok;
+  logic slot_free;
+
+  assign in_token = in_beat.mark.token;
+  assign in_group_first = !in_token && in_beat.mark.first_line && in_beat.mark.first_gate
+                          && in_beat.mark.first_sample;
+  assign in_ensemble = in_group_first ? in_beat.ctx.cfg.ensemble : group_ensemble_q;
+  assign in_order = in_group_first ? in_beat.ctx.cfg.order : group_order_q;
+  assign in_page = in_group_first ? in_beat.ctx.cfg.page : group_page_q;
+  assign in_last = (write_index_q == EnsIdxW'(in_ensemble - 1'b1));
+
+  // line and gate markers of the ensemble so far
+  always_comb begin
+    in_seen = (write_index_q == '0) ? '0 : seen_q;
+    in_seen.first_line |= in_beat.mark.first_line;
+    in_seen.last_line |= in_beat.mark.last_line;
+    in_seen.first_gate |= in_beat.mark.first_gate;
+    in_seen.last_gate |= in_beat.mark.last_gate;
+  end
+
+  // A slot still being subtracted may take the samples that the sequencer has already issued. Its last
+  // sample waits for the slot to drain, so a slot never holds two finished ensembles.
+  assign overwrite_ok = seq_valid_q && !seq_desc_q.token && (seq_desc_q.slot == write_slot_q)
+                        && (seq_index_q > write_index_q) && !in_last;
+  assign slot_free = !pending_q[write_slot_q] || overwrite_ok;
+
+  assign in_ready = in_valid && !(ctx_full && (in_token || in_group_first)) && (in_token || slot_free);
+  assign in_accept = in_valid && in_ready;
+  assign ctx_push = in_accept && (in_token || in_group_first);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      group_ensemble_q <= CfgReset.ensemble;
+      group_order_q <= CfgReset.order;
+      group_page_q <= CfgReset.page;
+      write_slot_q <= '0;
+      write_index_q <= '0;
+      seen_q <= '0;
+    end else if (in_accept && !in_token) begin
+      group_ensemble_q <= in_ensemble;
+      group_order_q <= in_order;
+      group_page_q <= in_page;
+      seen_q <= in_seen;
+      if (in_last) begin
+        write_index_q <= '0;
+        write_slot_q  <= next_slot(write_slot_q);
+      end else begin
+        write_index_q <= write_index_q + 1'b1;
+      end
+    end
+  end
+
+  // ensemble buffer
+  cfi_iq_t buffer_q[Slots][EnsMax];
+  cfi_iq_t buffer_read_q;
+  cfi_iq_t buffer_read_d_q;
+
+  sub_stage_t sub_q[OutStage+1];
+  logic [OutStage:0] sub_valid_q;
+
+  always_ff @(posedge clk_i) begin
+    if (in_accept && !in_token) begin
+      buffer_q[write_slot_q][write_index_q] <= in_beat.iq;
+    end
+    buffer_read_q   <= buffer_q[sub_q[0].slot][sub_q[0].index];
+    buffer_read_d_q <= buffer_read_q;
+  end
+
+  cfi_fifo #(
+      .Width($bits(cfi_ctx_t)),
+      .Depth(CtxDepth)
+  ) u_ctx_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .push_i     (ctx_push),
+      .push_data_i(in_beat.ctx),
+      .pop_i      (ctx_pop),
+      .pop_data_o (ctx_head),
+      .empty_o    (ctx_empty),
+      .full_o     (ctx_full),
+      .count_o    (ctx_count)
+  );
+
+  // projection pipeline up to the coefficient data
+  logic [CoefStage:0] proj_valid_q;
+  proj_stage_t proj_q[CoefStage+1];
+  proj_stage_t proj_entry;
+
+  always_comb begin
+    proj_entry.desc.token = in_token;
+    proj_entry.desc.group_last = !in_token && in_last && in_seen.last_line && in_seen.last_gate;
+    proj_entry.desc.slot = write_slot_q;
+    proj_entry.desc.ensemble = in_ensemble;
+    proj_entry.desc.order = in_order;
+    proj_entry.desc.page = in_token ? in_beat.ctx.cfg.page : in_page;
+    proj_entry.desc.mark = in_token ? in_beat.mark : in_seen;
+    proj_entry.index = write_index_q;
+    proj_entry.first = (write_index_q == '0);
+    proj_entry.last = in_last;
+    proj_entry.x = in_beat.iq;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      proj_valid_q <= '0;
+    end else begin
+      proj_valid_q <= {proj_valid_q[CoefStage-1:0], in_accept};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    proj_q[0] <= proj_entry;
+    for (int stage = 1; stage <= CoefStage; stage++) begin
+      proj_q[stage] <= proj_q[stage-1];
+    end
+  end
+
+  assign proj_coef_read_o = proj_valid_q[0] && !proj_q[0].desc.token;
+  assign proj_coef_addr_o = {proj_q[0].desc.page, proj_q[0].index};
+
+  // projection datapath
+  logic proj_done;
+  logic [BufferSlotW-1:0] proj_done_slot;
+  logic [BasisMax-1:0][ProjW-1:0] proj_c_i;
+  logic [BasisMax-1:0][ProjW-1:0] proj_c_q;
+
+  cfi_wf_proj #(
+      .BufferSlotW(BufferSlotW)
+  ) u_proj (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .valid_i    (proj_valid_q[CoefStage] && !proj_q[CoefStage].desc.token),
+      .first_i    (proj_q[CoefStage].first),
+      .last_i     (proj_q[CoefStage].last),
+      .slot_i     (proj_q[CoefStage].desc.slot),
+      .order_i    (proj_q[CoefStage].desc.order),
+      .x_i        (proj_q[CoefStage].x),
+      .coef_i     (proj_coef_data_i),
+      .done_o     (proj_done),
+      .done_slot_o(proj_done_slot),
+      .c_i_o      (proj_c_i),
+      .c_q_o      (proj_c_q)
+  );
+
+  // The sequencer takes an ensemble as soon as its last sample has its coefficients, because the projection
+  // finishes exactly in time for the first subtraction product.
+  assign queue_push = proj_valid_q[CoefStage] && (proj_q[CoefStage].desc.token || proj_q[CoefStage].last);
+
+  cfi_fifo #(
+      .Width($bits(ens_desc_t)),
+      .Depth(QueueDepth)
+  ) u_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .push_i     (queue_push),
+      .push_data_i(proj_q[CoefStage].desc),
+      .pop_i      (queue_pop),
+      .pop_data_o (queue_head),
+      .empty_o    (queue_empty),
+      .full_o     (queue_full),
+      .count_o    (queue_count)
+  );
+
+  // coefficients per slot
+  logic [BasisMax-1:0][ProjW-1:0] c_store_i_q[Slots];
+  logic [BasisMax-1:0][ProjW-1:0] c_store_q_q[Slots];
+  logic [Slots-1:0] c_ready_q;
+  logic [BasisMax-1:0][ProjW-1:0] c_i_q;
+  logic [BasisMax-1:0][ProjW-1:0] c_q_q;
+  logic c_load;
+
+  assign c_load = sub_valid_q[1] && !sub_q[1].token && sub_q[1].first;
+
+  always_ff @(posedge clk_i) begin
+    if (proj_done) begin
+      c_store_i_q[proj_done_slot] <= proj_c_i;
+      c_store_q_q[proj_done_slot] <= proj_c_q;
+    end
+    if (c_load) begin
+      c_i_q <= c_store_i_q[sub_q[1].slot];
+      c_q_q <= c_store_q_q[sub_q[1].slot];
+    end
+  end
+
+  // subtraction sequencer
+  sub_stage_t sub_entry;
+
+  assign seq_last  = seq_desc_q.token || (seq_index_q == EnsIdxW'(seq_desc_q.ensemble - 1'b1));
+  assign seq_issue = seq_valid_q && (credit_q != '0);
+  assign seq_done  = seq_issue && seq_last;
+  assign queue_pop = !queue_empty && (!seq_valid_q || seq_done);
+
+  always_comb begin
+    sub_entry.token = seq_desc_q.token;
+    sub_entry.group_last = seq_desc_q.group_last && seq_last;
+    sub_entry.first = (seq_index_q == '0);
+    sub_entry.slot = seq_desc_q.slot;
+    sub_entry.index = seq_index_q;
+    sub_entry.page = seq_desc_q.page;
+    sub_entry.order = seq_desc_q.order;
+    sub_entry.mark = seq_desc_q.mark;
+    if (!seq_desc_q.token) begin
+      sub_entry.mark.first_sample = (seq_index_q == '0);
+      sub_entry.mark.last_sample  = seq_last;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seq_valid_q <= 1'b0;
+      seq_desc_q  <= '0;
+      seq_index_q <= '0;
+    end else begin
+      if (queue_pop) begin
+        seq_valid_q <= 1'b1;
+        seq_desc_q  <= queue_head;
+        seq_index_q <= '0;
+      end else if (seq_done) begin
+        seq_valid_q <= 1'b0;
+      end else if (seq_issue) begin
+        seq_index_q <= seq_index_q + 1'b1;
+      end
+    end
+  end
+
+  // slot and coefficient ownership
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q <= '0;
+      c_ready_q <= '0;
+    end else begin
+      for (int slot = 0; slot < Slots; slot++) begin
+        if (in_accept && !in_token && in_last && write_slot_q == BufferSlotW'(slot)) begin
+          pending_q[slot] <= 1'b1;
+        end else if (seq_done && !seq_desc_q.token && seq_desc_q.slot == BufferSlotW'(slot)) begin
+          pending_q[slot] <= 1'b0;
+        end
+        if (proj_done && proj_done_slot == BufferSlotW'(slot)) begin
+          c_ready_q[slot] <= 1'b1;
+        end else if (c_load && sub_q[1].slot == BufferSlotW'(slot)) begin
+          c_ready_q[slot] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // subtraction pipeline
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sub_valid_q <= '0;
+    end else begin
+      sub_valid_q <= {sub_valid_q[OutStage-1:0], seq_issue};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    sub_q[0] <= sub_entry;
+    for (int stage = 1; stage <= OutStage; stage++) begin
+      sub_q[stage] <= sub_q[stage-1];
+    end
+  end
+
+  assign sub_coef_read_o = sub_valid_q[0] && !sub_q[0].token;
+  assign sub_coef_addr_o = {sub_q[0].page, sub_q[0].index};
+
+  logic [BasisMax-1:0] basis_used;
+  cfi_filt_t sub_y;
+
+  always_comb begin
+    for (int k = 0; k < BasisMax; k++) begin
+      basis_used[k] = (k <= int'(sub_q[CoefStage].order));
+    end
+  end
+
+  cfi_wf_sub u_sub_i (
+      .clk_i (clk_i),
+      .c_i   (c_i_q),
+      .coef_i(sub_coef_data_i),
+      .use_i (basis_used),
+      .x_i   (buffer_read_d_q.i),
+      .y_o   (sub_y.i)
+  );
+
+  cfi_wf_sub u_sub_q (
+      .clk_i (clk_i),
+      .c_i   (c_q_q),
+      .coef_i(sub_coef_data_i),
+      .use_i (basis_used),
+      .x_i   (buffer_read_d_q.q),
+      .y_o   (sub_y.q)
+  );
+
+  // a page is free once the last coefficient read of its group has returned
+  logic page_release_q;
+  logic page_release_page_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      page_release_q <= 1'b0;
+      page_release_page_q <= 1'b0;
+    end else begin
+      page_release_q <= sub_valid_q[CoefStage] && (sub_q[CoefStage].token || sub_q[CoefStage].group_last);
+      page_release_page_q <= sub_q[CoefStage].page;
+    end
+  end
+
+  assign page_release_o = page_release_q;
+  assign page_release_page_o = page_release_page_q;
+
+  // output queue, sized for every beat in flight
+  out_entry_t out_push_entry;
+  out_entry_t out_head;
+  logic out_push;
+  logic out_pop;
+  logic out_empty;
+  logic out_full;
+  logic [$clog2(OutDepth+1)-1:0] out_count;
+  logic out_valid_q;
+  cfi_filt_beat_t out_beat_q;
+
+  assign out_push = sub_valid_q[OutStage];
+  assign out_push_entry.group_last = sub_q[OutStage].group_last;
+  assign out_push_entry.mark = sub_q[OutStage].mark;
+  assign out_push_entry.y = sub_q[OutStage].token ? '0 : sub_y;
+
+  cfi_fifo #(
+      .Width($bits(out_entry_t)),
+      .Depth(OutDepth)
+  ) u_out_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .push_i     (out_push),
+      .push_data_i(out_push_entry),
+      .pop_i      (out_pop),
+      .pop_data_o (out_head),
+      .empty_o    (out_empty),
+      .full_o     (out_full),
+      .count_o    (out_count)
+  );
+
+  assign out_pop = !out_empty && (!out_valid_q || m_ready_i);
+  assign ctx_pop = out_pop && (out_head.mark.token || out_head.group_last);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+      credit_q <= CreditW'(OutDepth);
+    end else begin
+      if (out_pop) begin
+        out_valid_q <= 1'b1;
+      end else if (m_ready_i) begin
+        out_valid_q <= 1'b0;
+      end
+      credit_q <= credit_q - CreditW'(seq_issue) + CreditW'(out_pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (out_pop) begin
+      out_beat_q.mark <= out_head.mark;
+      out_beat_q.ctx <= ctx_head;
+      out_beat_q.y <= out_head.y;
+    end
+  end
+
+  assign m_valid_o = out_valid_q;
+  assign m_beat_o  = out_beat_q;
+
+  // handshakes
+  `CFI_ASSERT_KNOWN(FilterOutValidKnown, m_valid_o)
+  `CFI_ASSERT_KNOWN(FilterReleaseKnown, page_release_o)
+  `CFI_ASSERT_HANDSHAKE(FilterIn, s_valid_i, s_ready_o, s_beat_i)
+  `CFI_ASSERT_HANDSHAKE(FilterOut, m_valid_o, m_ready_i, m_beat_o)
+  `CFI_ASSERT(FilterOutKnown, m_valid_o |-> !$isunknown(m_beat_o.mark))
+
+  // framing of the incoming ensembles
+  `CFI_ASSERT(FilterFirstSample,
+              in_accept && !in_token |-> in_beat.mark.first_sample == (write_index_q == '0))
+  `CFI_ASSERT(FilterLastSample, in_accept && !in_token |-> in_beat.mark.last_sample == in_last)
+  `CFI_ASSERT(FilterTokenAligned, in_accept && in_token |-> write_index_q == '0)
+  `CFI_ASSERT(
+      FilterEnsembleLegal,
+      in_accept && in_group_first |-> in_ensemble >= EnsW'(EnsMin) && in_ensemble <= EnsW'(EnsMax))
+
+  // buffer, coefficient and queue invariants
+  `CFI_ASSERT(FilterPendingDisjoint,
+              !(in_accept && !in_token && in_last && pending_q[write_slot_q]))
+  `CFI_ASSERT(FilterCoefReady, c_load |-> c_ready_q[sub_q[1].slot])
+  `CFI_ASSERT(FilterCoefNotOverwritten, proj_done |-> !c_ready_q[proj_done_slot])
+  `CFI_ASSERT(FilterSequencedPending, seq_issue && !seq_desc_q.token |-> pending_q[seq_desc_q.slot])
+  `CFI_ASSERT(FilterCredit, credit_q <= CreditW'(OutDepth))
+  `CFI_ASSERT(FilterOutRoom, out_push |-> !out_full || out_pop)
+  `CFI_ASSERT(FilterCtxAvailable, out_pop |-> !ctx_empty)
+  `CFI_ASSERT(FilterCtxBound, ctx_count <= $bits(ctx_count)'(CtxDepth))
+  `CFI_ASSERT(FilterOutCount, out_count <= $bits(out_count)'(OutDepth))
+  `CFI_ASSERT(FilterQueueBound, queue_push |-> !queue_full)
+  `CFI_ASSERT(FilterQueueCount, queue_count <= $bits(queue_count)'(QueueDepth))
+
+`ifndef SYNTHESIS
+  // every sample is read exactly once by the subtraction pass before it is overwritten
+  logic [Slots-1:0][EnsMax-1:0] unread_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unread_q <= '0;
+    end else begin
+      if (sub_valid_q[0] && !sub_q[0].token) begin
+        unread_q[sub_q[0].slot][sub_q[0].index] <= 1'b0;
+      end
+      if (in_accept && !in_token) begin
+        unread_q[write_slot_q][write_index_q] <= 1'b1;
+      end
+    end
+  end
+
+  `CFI_ASSERT(
+      FilterBufferNoOverwrite,
+      in_accept && !in_token |-> !unread_q[write_slot_q][write_index_q] || (sub_valid_q[0] && !sub_q[0].token && sub_q[0].slot == write_slot_q && sub_q[0].index == write_index_q))
+  `CFI_ASSERT(FilterBufferReadWritten,
+              sub_valid_q[0] && !sub_q[0].token |-> unread_q[sub_q[0].slot][sub_q[0].index])
+`endif
+
+endmodule
