@@ -1,0 +1,160 @@
+#ifndef CFI_REGS_H
+#define CFI_REGS_H
+
+/* byte offsets in the APB window */
+#define CFI_REG_ID                0x000u
+#define CFI_REG_CONTROL           0x004u
+#define CFI_REG_STATUS            0x008u
+#define CFI_REG_IRQ_STATUS        0x00Cu
+#define CFI_REG_IRQ_ENABLE        0x010u
+#define CFI_REG_ENSEMBLE          0x020u
+#define CFI_REG_FILTER            0x024u
+#define CFI_REG_GATES             0x028u
+#define CFI_REG_BEAMS             0x02Cu
+#define CFI_REG_GROUPS            0x030u
+#define CFI_REG_KERNEL            0x034u
+#define CFI_REG_POWER_THRESH      0x038u
+#define CFI_REG_VAR_THRESH        0x03Cu
+#define CFI_REG_REJECT            0x040u
+#define CFI_REG_FLASH             0x044u
+#define CFI_REG_GRID_BASE_LO      0x048u
+#define CFI_REG_GRID_BASE_HI      0x04Cu
+#define CFI_REG_LINE_PITCH        0x050u
+#define CFI_REG_GROUPS_ACCEPTED   0x080u
+#define CFI_REG_GROUPS_DROPPED    0x084u
+#define CFI_REG_BEATS_DISCARDED   0x088u
+#define CFI_REG_FRAMES_DONE       0x08Cu
+#define CFI_REG_FLASH_LINES       0x090u
+#define CFI_REG_AXI_ERRORS        0x094u
+
+/* coefficient window, b_k[n] of page p */
+#define CFI_REG_COEF_BASE         0x800u
+#define CFI_REG_COEF_PAGE_STRIDE  0x400u
+#define CFI_REG_COEF_VECTOR_STRIDE 0x080u
+#define CFI_REG_COEF_INDEX_STRIDE 0x004u
+#define CFI_REG_COEF(p, k, n) \
+  (CFI_REG_COEF_BASE + (p) * CFI_REG_COEF_PAGE_STRIDE + (k) * CFI_REG_COEF_VECTOR_STRIDE + \
+   (n) * CFI_REG_COEF_INDEX_STRIDE)
+#define CFI_COEF_PAGES            2u
+#define CFI_COEF_VECTORS          5u
+#define CFI_COEF_INDICES          32u
+#define CFI_COEF_VALUE_SHIFT      0u
+#define CFI_COEF_VALUE_MASK       0x00FFFFFFu
+#define CFI_COEF_FRAC_BITS        22u
+
+/* ID */
+#define CFI_ID_RESET              0xCF1D0100u
+
+/* CONTROL */
+#define CFI_CONTROL_ENABLE_SHIFT  0u
+#define CFI_CONTROL_ENABLE_MASK   0x00000001u
+#define CFI_CONTROL_COMMIT_SHIFT  1u
+#define CFI_CONTROL_COMMIT_MASK   0x00000002u
+#define CFI_CONTROL_RESET         0x00000000u
+
+/* STATUS */
+#define CFI_STATUS_ENABLED_SHIFT  0u
+#define CFI_STATUS_ENABLED_MASK   0x00000001u
+#define CFI_STATUS_COMMIT_SHIFT   1u
+#define CFI_STATUS_COMMIT_MASK    0x00000002u
+#define CFI_STATUS_FRAME_SHIFT    2u
+#define CFI_STATUS_FRAME_MASK     0x00000004u
+#define CFI_STATUS_PAGE0_SHIFT    3u
+#define CFI_STATUS_PAGE0_MASK     0x00000008u
+#define CFI_STATUS_PAGE1_SHIFT    4u
+#define CFI_STATUS_PAGE1_MASK     0x00000010u
+#define CFI_STATUS_RESET          0x00000000u
+
+/* IRQ_STATUS and IRQ_ENABLE */
+#define CFI_IRQ_DONE_SHIFT        0u
+#define CFI_IRQ_DONE_MASK         0x00000001u
+#define CFI_IRQ_ABORTED_SHIFT     1u
+#define CFI_IRQ_ABORTED_MASK      0x00000002u
+#define CFI_IRQ_DROPPED_SHIFT     2u
+#define CFI_IRQ_DROPPED_MASK      0x00000004u
+#define CFI_IRQ_CONFIG_SHIFT      3u
+#define CFI_IRQ_CONFIG_MASK       0x00000008u
+#define CFI_IRQ_COEF_SHIFT        4u
+#define CFI_IRQ_COEF_MASK         0x00000010u
+#define CFI_IRQ_AXI_SHIFT         5u
+#define CFI_IRQ_AXI_MASK          0x00000020u
+#define CFI_IRQ_ERROR_MASK        0x0000003Cu
+#define CFI_IRQ_STATUS_RESET      0x00000000u
+#define CFI_IRQ_ENABLE_RESET      0x00000000u
+
+/* ENSEMBLE */
+#define CFI_ENSEMBLE_LENGTH_SHIFT 0u
+#define CFI_ENSEMBLE_LENGTH_MASK  0x0000003Fu
+#define CFI_ENSEMBLE_RESET        0x00000008u
+
+/* FILTER */
+#define CFI_FILTER_ORDER_SHIFT    0u
+#define CFI_FILTER_ORDER_MASK     0x00000007u
+#define CFI_FILTER_PAGE_SHIFT     8u
+#define CFI_FILTER_PAGE_MASK      0x00000100u
+#define CFI_FILTER_RESET          0x00000001u
+
+/* GATES */
+#define CFI_GATES_COUNT_SHIFT     0u
+#define CFI_GATES_COUNT_MASK      0x000007FFu
+#define CFI_GATES_RESET           0x00000100u
+
+/* BEAMS */
+#define CFI_BEAMS_COUNT_SHIFT     0u
+#define CFI_BEAMS_COUNT_MASK      0x0000001Fu
+#define CFI_BEAMS_RESET           0x00000004u
+
+/* GROUPS */
+#define CFI_GROUPS_COUNT_SHIFT    0u
+#define CFI_GROUPS_COUNT_MASK     0x000000FFu
+#define CFI_GROUPS_RESET          0x00000001u
+
+/* KERNEL */
+#define CFI_KERNEL_AXIAL_SHIFT    0u
+#define CFI_KERNEL_AXIAL_MASK     0x0000000Fu
+#define CFI_KERNEL_LATERAL_SHIFT  8u
+#define CFI_KERNEL_LATERAL_MASK   0x00000300u
+#define CFI_KERNEL_RESET          0x00000101u
+
+/* POWER_THRESH */
+#define CFI_POWER_THRESH_VALUE_SHIFT 0u
+#define CFI_POWER_THRESH_VALUE_MASK  0x000003FFu
+#define CFI_POWER_THRESH_RESET    0x00000000u
+
+/* VAR_THRESH */
+#define CFI_VAR_THRESH_VALUE_SHIFT 0u
+#define CFI_VAR_THRESH_VALUE_MASK 0x000000FFu
+#define CFI_VAR_THRESH_RESET      0x000000FFu
+
+/* REJECT */
+#define CFI_REJECT_VEL_LIMIT_SHIFT 0u
+#define CFI_REJECT_VEL_LIMIT_MASK 0x00000FFFu
+#define CFI_REJECT_TISSUE_SHIFT   16u
+#define CFI_REJECT_TISSUE_MASK    0x03FF0000u
+#define CFI_REJECT_RESET          0x03FF0000u
+
+/* FLASH */
+#define CFI_FLASH_POWER_SHIFT     0u
+#define CFI_FLASH_POWER_MASK      0x000003FFu
+#define CFI_FLASH_COUNT_SHIFT     16u
+#define CFI_FLASH_COUNT_MASK      0x07FF0000u
+#define CFI_FLASH_RESET           0x000003FFu
+
+/* GRID_BASE_LO, GRID_BASE_HI */
+#define CFI_GRID_BASE_LO_SHIFT    4u
+#define CFI_GRID_BASE_LO_MASK     0xFFFFFFF0u
+#define CFI_GRID_BASE_LO_RESET    0x00000000u
+#define CFI_GRID_BASE_HI_SHIFT    0u
+#define CFI_GRID_BASE_HI_MASK     0xFFFFFFFFu
+#define CFI_GRID_BASE_HI_RESET    0x00000000u
+
+/* LINE_PITCH */
+#define CFI_LINE_PITCH_SHIFT      4u
+#define CFI_LINE_PITCH_MASK       0x00FFFFF0u
+#define CFI_LINE_PITCH_RESET      0x00000400u
+
+/* counters, a write of any value clears */
+#define CFI_COUNTER_RESET         0x00000000u
+#define CFI_COUNTER_MAX           0xFFFFFFFFu
+
+#endif
