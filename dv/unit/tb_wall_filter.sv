@@ -113,6 +113,10 @@ module tb_wall_filter;
     return {$urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom()};
   endfunction
 
+  function automatic real absolute(real value);
+    return value < 0.0 ? -value : value;
+  endfunction
+
   function automatic void fail(string message);
     errors++;
     if (errors <= 20) $error("%s", message);
@@ -256,8 +260,8 @@ module tb_wall_filter;
             values_i[n] += coeff_i[k] * t ** k;
             values_q[n] += coeff_q[k] * t ** k;
           end
-          if ($abs(values_i[n]) > peak) peak = $abs(values_i[n]);
-          if ($abs(values_q[n]) > peak) peak = $abs(values_q[n]);
+          if (absolute(values_i[n]) > peak) peak = absolute(values_i[n]);
+          if (absolute(values_q[n]) > peak) peak = absolute(values_q[n]);
         end
         for (int n = 0; n < ensemble; n++) begin
           xi[n] = clip16(longint'(values_i[n] * 32700.0 / peak) + $urandom_range(64) - 32);
@@ -290,16 +294,16 @@ module tb_wall_filter;
       real measured;
       for (int n = 0; n < e.ensemble; n++) begin
         dot += longint'(e.basis[k][n]) * y[n];
-        abs_sum += $abs(real'(e.basis[k][n])) / 2.0 ** CoefFrac;
+        abs_sum += absolute(real'(e.basis[k][n])) / 2.0 ** CoefFrac;
       end
       bound += 2.0 ** -6 * abs_sum;
       for (int j = 0; j <= e.order; j++) begin
         longint gram = 0;
         for (int n = 0; n < e.ensemble; n++) gram += longint'(e.basis[k][n]) * e.basis[j][n];
         if (j == k) gram -= longint'(1) << (2 * CoefFrac);
-        bound += $abs(real'(c[j]) / 2.0 ** ProjFrac) * $abs(real'(gram)) / 2.0 ** (2 * CoefFrac);
+        bound += absolute(real'(c[j]) / 2.0 ** ProjFrac) * absolute(real'(gram)) / 2.0 ** (2 * CoefFrac);
       end
-      measured = $abs(real'(dot)) / 2.0 ** (CoefFrac + FiltFrac);
+      measured = absolute(real'(dot)) / 2.0 ** (CoefFrac + FiltFrac);
       if (bound - measured < worst_orthogonality_margin) worst_orthogonality_margin = bound - measured;
       if (measured > bound)
         fail($sformatf("orthogonality: E=%0d order=%0d k=%0d |b.y| = %g LSB above bound %g", e.ensemble,
@@ -311,9 +315,9 @@ module tb_wall_filter;
   function automatic void check_clutter_residue(ensemble_check e, int y[$]);
     for (int n = 0; n < e.ensemble; n++) begin
       real bound = 2.0 ** -6;
-      real residue = $abs(real'(y[n])) / 2.0 ** FiltFrac;
+      real residue = absolute(real'(y[n])) / 2.0 ** FiltFrac;
       for (int k = 0; k <= e.order; k++) begin
-        bound += 2.0 ** -10 * $abs(real'(e.basis[k][n])) / 2.0 ** CoefFrac;
+        bound += 2.0 ** -10 * absolute(real'(e.basis[k][n])) / 2.0 ** CoefFrac;
         // leakage of the span through the quantised basis, at most half a basis LSB per word
         bound += 2.0 ** -(CoefFrac + 1) * (real'(e.ensemble) * 32768.0 + 2.0 ** 17.5);
       end
