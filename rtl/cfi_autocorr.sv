@@ -1,0 +1,342 @@
+`include "cfi_assert.svh"
+
+module cfi_autocorr
+  import cfi_pkg::*;
+(
+    input  logic           clk_i,
+    input  logic           rst_ni,
+    input  logic           s_valid_i,
+    output logic           s_ready_o,
+    input  cfi_filt_beat_t s_beat_i,
+    output logic           m_valid_o,
+    input  logic           m_ready_i,
+    output cfi_acf_beat_t  m_beat_o
+);
+
+  localparam int unsigned CtxDepth = 4;
+  localparam int unsigned OutDepth = 4;
+  localparam int unsigned CreditW = $clog2(OutDepth + 1);
+  localparam int unsigned MultStages = 2;
+  localparam int unsigned ProductW = 2 * FiltW;
+  localparam int unsigned TermW = ProductW + 1;
+  localparam int unsigned TermStage = MultStages + 1;
+  localparam int unsigned AccStage = TermStage + 1;
+
+  typedef struct packed {
+    logic token;
+    logic first;
+    logic last;
+    logic group_last;
+    cfi_ens_mark_t mark;
+  } stage_t;
+
+  typedef struct packed {
+    logic group_last;
+    cfi_ens_mark_t mark;
+    cfi_acf_t acf;
+  } out_entry_t;
+
+  // input buffer
+  logic in_valid;
+  logic in_ready;
+  logic in_accept;
+  cfi_filt_beat_t in_beat;
+
+  cfi_skid #(
+      .Width($bits(cfi_filt_beat_t))
+  ) u_skid (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .s_valid_i(s_valid_i),
+      .s_ready_o(s_ready_o),
+      .s_data_i (s_beat_i),
+      .m_valid_o(in_valid),
+      .m_ready_i(in_ready),
+      .m_data_o (in_beat)
+  );
+
+  logic in_token;
+  logic in_group_first;
+  logic in_result;
+  cfi_ens_mark_t in_seen;
+  cfi_ens_mark_t seen_q;
+  logic [CreditW-1:0] credit_q;
+
+  logic ctx_push;
+  logic ctx_pop;
+  logic ctx_full;
+  logic ctx_empty;
+  logic [$clog2(CtxDepth+1)-1:0] ctx_count;
+  cfi_ctx_t ctx_head;
+
+  assign in_token = in_beat.mark.token;
+  assign in_group_first = !in_token && in_beat.mark.first_line && in_beat.mark.first_gate
+                          && in_beat.mark.first_sample;
+  assign in_result = in_token || in_beat.mark.last_sample;
+
+  // line and gate markers of the ensemble so far
+  always_comb begin
+    in_seen = in_beat.mark.first_sample ? '0 : seen_q;
+    in_seen.token = in_token;
+    in_seen.first_line |= in_beat.mark.first_line;
+    in_seen.last_line |= in_beat.mark.last_line;
+    in_seen.first_gate |= in_beat.mark.first_gate;
+    in_seen.last_gate |= in_beat.mark.last_gate;
+  end
+
+  assign in_ready = in_valid && !(in_result && credit_q == '0)
+                    && !(ctx_full && (in_token || in_group_first));
+  assign in_accept = in_valid && in_ready;
+  assign ctx_push = in_accept && (in_token || in_group_first);
+
+  cfi_fifo #(
+      .Width($bits(cfi_ctx_t)),
+      .Depth(CtxDepth)
+  ) u_ctx_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .push_i     (ctx_push),
+      .push_data_i(in_beat.ctx),
+      .pop_i      (ctx_pop),
+      .pop_data_o (ctx_head),
+      .empty_o    (ctx_empty),
+      .full_o     (ctx_full),
+      .count_o    (ctx_count)
+  );
+
+  // current and previous sample
+  logic [AccStage:0] valid_q;
+  stage_t stage_q[AccStage+1];
+  cfi_filt_t y_q;
+  cfi_filt_t y_prev_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+      seen_q  <= '0;
+    end else begin
+      valid_q <= {valid_q[AccStage-1:0], in_accept};
+      if (in_accept && !in_token) begin
+        seen_q <= in_seen;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    stage_q[0].token <= in_token;
+    stage_q[0].first <= in_beat.mark.first_sample;
+    stage_q[0].last <= in_beat.mark.last_sample;
+    stage_q[0].group_last <= !in_token && in_beat.mark.last_sample && in_seen.last_line && in_seen.last_gate;
+    stage_q[0].mark <= in_token ? '{token: 1'b1, default: 1'b0} : in_seen;
+    for (int stage = 1; stage <= AccStage; stage++) begin
+      stage_q[stage] <= stage_q[stage-1];
+    end
+    if (in_accept && !in_token) begin
+      y_q <= in_beat.y;
+      y_prev_q <= y_q;
+    end
+  end
+
+  // six products
+  logic signed [ProductW-1:0] square_i;
+  logic signed [ProductW-1:0] square_q;
+  logic signed [ProductW-1:0] lag_ii;
+  logic signed [ProductW-1:0] lag_qq;
+  logic signed [ProductW-1:0] lag_qi;
+  logic signed [ProductW-1:0] lag_iq;
+
+  cfi_wf_mult #(
+      .WidthA(FiltW),
+      .WidthB(FiltW),
+      .SplitW(FiltW / 2)
+  ) u_square_i (
+      .clk_i    (clk_i),
+      .a_i      (y_q.i),
+      .b_i      (y_q.i),
+      .product_o(square_i)
+  );
+
+  cfi_wf_mult #(
+      .WidthA(FiltW),
+      .WidthB(FiltW),
+      .SplitW(FiltW / 2)
+  ) u_square_q (
+      .clk_i    (clk_i),
+      .a_i      (y_q.q),
+      .b_i      (y_q.q),
+      .product_o(square_q)
+  );
+
+  cfi_wf_mult #(
+      .WidthA(FiltW),
+      .WidthB(FiltW),
+      .SplitW(FiltW / 2)
+  ) u_lag_ii (
+      .clk_i    (clk_i),
+      .a_i      (y_q.i),
+      .b_i      (y_prev_q.i),
+      .product_o(lag_ii)
+  );
+
+  cfi_wf_mult #(
+      .WidthA(FiltW),
+      .WidthB(FiltW),
+      .SplitW(FiltW / 2)
+  ) u_lag_qq (
+      .clk_i    (clk_i),
+      .a_i      (y_q.q),
+      .b_i      (y_prev_q.q),
+      .product_o(lag_qq)
+  );
+
+  cfi_wf_mult #(
+      .WidthA(FiltW),
+      .WidthB(FiltW),
+      .SplitW(FiltW / 2)
+  ) u_lag_qi (
+      .clk_i    (clk_i),
+      .a_i      (y_q.q),
+      .b_i      (y_prev_q.i),
+      .product_o(lag_qi)
+  );
+
+  cfi_wf_mult #(
+      .WidthA(FiltW),
+      .WidthB(FiltW),
+      .SplitW(FiltW / 2)
+  ) u_lag_iq (
+      .clk_i    (clk_i),
+      .a_i      (y_q.i),
+      .b_i      (y_prev_q.q),
+      .product_o(lag_iq)
+  );
+
+  // per-sample terms, lag one starts at the second sample
+  logic [TermW-1:0] power_term_q;
+  logic signed [TermW-1:0] real_term_q;
+  logic signed [TermW-1:0] imag_term_q;
+  logic [AcfW-1:0] r0_q;
+  logic signed [AcfW-1:0] r1_re_q;
+  logic signed [AcfW-1:0] r1_im_q;
+
+  always_ff @(posedge clk_i) begin
+    power_term_q <= TermW'(unsigned'(square_i)) + TermW'(unsigned'(square_q));
+    if (stage_q[MultStages].first) begin
+      real_term_q <= '0;
+      imag_term_q <= '0;
+    end else begin
+      real_term_q <= TermW'(lag_ii) + TermW'(lag_qq);
+      imag_term_q <= TermW'(lag_qi) - TermW'(lag_iq);
+    end
+  end
+
+  // ensemble sums
+  always_ff @(posedge clk_i) begin
+    if (valid_q[TermStage] && !stage_q[TermStage].token) begin
+      r0_q <= (stage_q[TermStage].first ? '0 : r0_q) + AcfW'(power_term_q);
+      r1_re_q <= (stage_q[TermStage].first ? '0 : r1_re_q) + AcfW'(real_term_q);
+      r1_im_q <= (stage_q[TermStage].first ? '0 : r1_im_q) + AcfW'(imag_term_q);
+    end
+  end
+
+  // output queue, one entry for every ensemble or token in flight
+  out_entry_t out_push_entry;
+  out_entry_t out_head;
+  logic out_push;
+  logic out_pop;
+  logic out_empty;
+  logic out_full;
+  logic [$clog2(OutDepth+1)-1:0] out_count;
+  logic out_valid_q;
+  cfi_acf_beat_t out_beat_q;
+
+  assign out_push = valid_q[AccStage] && (stage_q[AccStage].token || stage_q[AccStage].last);
+  assign out_push_entry.group_last = stage_q[AccStage].group_last;
+  assign out_push_entry.mark = stage_q[AccStage].mark;
+  assign out_push_entry.acf.r0 = stage_q[AccStage].token ? '0 : r0_q;
+  assign out_push_entry.acf.r1_re = stage_q[AccStage].token ? '0 : r1_re_q;
+  assign out_push_entry.acf.r1_im = stage_q[AccStage].token ? '0 : r1_im_q;
+
+  cfi_fifo #(
+      .Width($bits(out_entry_t)),
+      .Depth(OutDepth)
+  ) u_out_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .push_i     (out_push),
+      .push_data_i(out_push_entry),
+      .pop_i      (out_pop),
+      .pop_data_o (out_head),
+      .empty_o    (out_empty),
+      .full_o     (out_full),
+      .count_o    (out_count)
+  );
+
+  assign out_pop = !out_empty && (!out_valid_q || m_ready_i);
+  assign ctx_pop = out_pop && (out_head.mark.token || out_head.group_last);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+      credit_q <= CreditW'(OutDepth);
+    end else begin
+      if (out_pop) begin
+        out_valid_q <= 1'b1;
+      end else if (m_ready_i) begin
+        out_valid_q <= 1'b0;
+      end
+      credit_q <= credit_q - CreditW'(in_accept && in_result) + CreditW'(out_pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (out_pop) begin
+      out_beat_q.mark <= out_head.mark;
+      out_beat_q.ctx  <= ctx_head;
+      out_beat_q.acf  <= out_head.acf;
+    end
+  end
+
+  assign m_valid_o = out_valid_q;
+  assign m_beat_o  = out_beat_q;
+
+  // handshakes and queues
+  `CFI_ASSERT_KNOWN(AcfOutValidKnown, m_valid_o)
+  `CFI_ASSERT_HANDSHAKE(AcfIn, s_valid_i, s_ready_o, s_beat_i)
+  `CFI_ASSERT_HANDSHAKE(AcfOut, m_valid_o, m_ready_i, m_beat_o)
+  `CFI_ASSERT(AcfOutKnown, m_valid_o |-> !$isunknown(m_beat_o.mark))
+  `CFI_ASSERT(AcfCredit, credit_q <= CreditW'(OutDepth))
+  `CFI_ASSERT(AcfOutRoom, out_push |-> !out_full || out_pop)
+  `CFI_ASSERT(AcfCtxAvailable, out_pop |-> !ctx_empty)
+  `CFI_ASSERT(AcfCtxBound, ctx_count <= $bits(ctx_count)'(CtxDepth))
+  `CFI_ASSERT(AcfOutCount, out_count <= $bits(out_count)'(OutDepth))
+
+  // lag zero dominates lag one
+  `CFI_ASSERT(
+      AcfPowerReal,
+      m_valid_o && !m_beat_o.mark.token |-> m_beat_o.acf.r0 >= AcfW'(m_beat_o.acf.r1_re < 0 ? -m_beat_o.acf.r1_re : m_beat_o.acf.r1_re))
+  `CFI_ASSERT(
+      AcfPowerImag,
+      m_valid_o && !m_beat_o.mark.token |-> m_beat_o.acf.r0 >= AcfW'(m_beat_o.acf.r1_im < 0 ? -m_beat_o.acf.r1_im : m_beat_o.acf.r1_im))
+
+`ifndef SYNTHESIS
+  localparam int unsigned SquareW = 2 * AcfW + 2;
+
+  logic signed [SquareW-1:0] power_wide;
+  logic signed [SquareW-1:0] real_wide;
+  logic signed [SquareW-1:0] imag_wide;
+  logic signed [SquareW-1:0] power_square;
+  logic signed [SquareW-1:0] lag_square;
+
+  always_comb begin
+    power_wide = SquareW'(m_beat_o.acf.r0);
+    real_wide = SquareW'(m_beat_o.acf.r1_re);
+    imag_wide = SquareW'(m_beat_o.acf.r1_im);
+    power_square = power_wide * power_wide;
+    lag_square = real_wide * real_wide + imag_wide * imag_wide;
+  end
+
+  `CFI_ASSERT(AcfPowerMagnitude, m_valid_o && !m_beat_o.mark.token |-> power_square >= lag_square)
+`endif
+
+endmodule
