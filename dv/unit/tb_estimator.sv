@@ -127,13 +127,17 @@ module tb_estimator;
     end
   endfunction
 
-  // legal inputs: R0 at least |R1|
+  // legal inputs: R0 at least |R1|, decided in exact 128-bit arithmetic
   function automatic longint r0_above(longint re, longint im, int extra_bits);
     real magnitude = $sqrt(real'(re) * real'(re) + real'(im) * real'(im));
-    longint r0 = longint'($ceil(magnitude));
     longint limit = (longint'(1) <<< SumW) - 1;
-    // the real conversion can round below the exact magnitude, so step up until exact
-    while (r0 < limit && real'(r0) * real'(r0) < real'(re) * real'(re) + real'(im) * real'(im)) r0++;
+    longint re_abs = re < 0 ? -re : re;
+    longint im_abs = im < 0 ? -im : im;
+    logic [127:0] square = 128'(re_abs) * 128'(re_abs) + 128'(im_abs) * 128'(im_abs);
+    longint r0 = longint'($ceil(magnitude)) - 64;
+    if (r0 < re_abs) r0 = re_abs;
+    if (r0 < im_abs) r0 = im_abs;
+    while (128'(r0) * 128'(r0) < square) r0++;
     if (extra_bits > 0) r0 += random_long() & ((longint'(1) <<< extra_bits) - 1);
     if (r0 > limit || r0 < 0) r0 = limit;
     return r0;
