@@ -18,11 +18,13 @@ module cfi_postproc
   localparam int unsigned DescDepth = 4;
   localparam int unsigned DescIdxW = 2;
   localparam int unsigned DescPtrW = DescIdxW + 1;
+  localparam int unsigned CtxDepth = 4;
+  localparam int unsigned CtxIdxW = 2;
+  localparam int unsigned CtxPtrW = CtxIdxW + 1;
   localparam int unsigned OutDepth = 4;
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
 
   typedef struct packed {
-    cfi_ctx_t ctx;
     logic [LineW-1:0] line;
     logic [GateIdxW-1:0] last_gate;
     logic bank;
@@ -32,6 +34,7 @@ module cfi_postproc
 
   typedef struct packed {
     cfi_line_mark_t mark;
+    logic [LineW-1:0] line;
     logic [RecordW-1:0] record;
   } out_entry_t;
 
@@ -60,15 +63,21 @@ module cfi_postproc
   logic [GateIdxW-1:0] gate_q;
   logic write_bank_q;
   logic in_line_q;
+  logic write_bank_free;
 
   // line descriptors
   line_desc_t desc_q[DescDepth];
   logic [DescPtrW-1:0] desc_wr_q;
   logic [DescPtrW-1:0] desc_issue_q;
-  logic [DescPtrW-1:0] desc_out_q;
   logic [DescPtrW-1:0] desc_count;
   logic desc_push;
-  logic desc_retire;
+
+  // contexts, held until the first beat of their line or the token leaves
+  cfi_ctx_t ctx_queue_q[CtxDepth];
+  logic [CtxPtrW-1:0] ctx_wr_q;
+  logic [CtxPtrW-1:0] ctx_out_q;
+  logic [CtxPtrW-1:0] ctx_count;
+  logic ctx_retire;
 
   // record banks
   logic [Banks-1:0] bank_full_q;
@@ -144,11 +153,13 @@ module cfi_postproc
   assign gate = in_beat.mark.first_gate ? '0 : gate_q;
 
   // take a beat when its bank is free and a descriptor slot is left for it
-  assign desc_count = desc_wr_q - desc_out_q;
+  assign desc_count = desc_wr_q - desc_issue_q;
+  assign ctx_count = ctx_wr_q - ctx_out_q;
   assign s1_push = s1_valid_q && (s1_last_q || s1_token_q);
   assign in_ready = (!(in_beat.mark.token || in_beat.mark.last_gate) ||
-                     (desc_count + DescPtrW'(s1_push) < DescPtrW'(DescDepth)))
-                 && (in_beat.mark.token || !bank_full_q[write_bank_q]);
+                     ((desc_count + DescPtrW'(s1_push) < DescPtrW'(DescDepth)) &&
+                      (ctx_count + CtxPtrW'(s1_push) < CtxPtrW'(CtxDepth))))
+                 && (in_beat.mark.token || write_bank_free);
   assign in_take = in_valid && in_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -210,8 +221,8 @@ module cfi_postproc
 
   always_ff @(posedge clk_i) begin
     if (desc_push) begin
+      ctx_queue_q[ctx_wr_q[CtxIdxW-1:0]] <= ctx_q;
       desc_q[desc_wr_q[DescIdxW-1:0]] <= '{
-          ctx: ctx_q,
           line: line_q,
           last_gate: s1_addr_q,
           bank: s1_bank_q,
@@ -225,6 +236,7 @@ module cfi_postproc
   logic issue_token;
   logic issue_bank;
   logic issue_flash;
+  logic [LineW-1:0] issue_line;
   logic [GateIdxW-1:0] issue_last_gate;
   logic issue_pending;
   logic issue_credit;
@@ -238,12 +250,14 @@ module cfi_postproc
   logic a_last_q;
   logic a_bank_q;
   logic a_flash_q;
+  logic [LineW-1:0] a_line_q;
   logic b_valid_q;
   logic b_token_q;
   logic b_first_q;
   logic b_last_q;
   logic b_bank_q;
   logic b_flash_q;
+  logic [LineW-1:0] b_line_q;
   logic [RecordW-1:0] b_rdata_q[Banks];
 
   logic out_empty;
@@ -257,17 +271,23 @@ module cfi_postproc
   assign issue_bank = desc_q[desc_issue_q[DescIdxW-1:0]].bank;
   assign issue_flash = desc_q[desc_issue_q[DescIdxW-1:0]].flash;
   assign issue_last_gate = desc_q[desc_issue_q[DescIdxW-1:0]].last_gate;
+  assign issue_line = desc_q[desc_issue_q[DescIdxW-1:0]].line;
   assign issue_pending = desc_issue_q != desc_wr_q;
   assign issue_credit = (out_count + OutCountW'(a_valid_q) + OutCountW'(b_valid_q))
                       < OutCountW'(OutDepth);
   assign issue = issue_pending && issue_credit;
   assign issue_last = issue_token || (read_addr_q == issue_last_gate);
 
+  // the last read of a bank frees it for the write side in the same cycle
+  assign write_bank_free = !bank_full_q[write_bank_q]
+                        || (issue && issue_last && !issue_token && (issue_bank == write_bank_q));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       desc_wr_q <= '0;
       desc_issue_q <= '0;
-      desc_out_q <= '0;
+      ctx_wr_q <= '0;
+      ctx_out_q <= '0;
       read_addr_q <= '0;
       bank_full_q <= '0;
       a_valid_q <= 1'b0;
@@ -276,8 +296,11 @@ module cfi_postproc
       if (desc_push) begin
         desc_wr_q <= desc_wr_q + 1'b1;
       end
-      if (desc_retire) begin
-        desc_out_q <= desc_out_q + 1'b1;
+      if (desc_push) begin
+        ctx_wr_q <= ctx_wr_q + 1'b1;
+      end
+      if (ctx_retire) begin
+        ctx_out_q <= ctx_out_q + 1'b1;
       end
       if (issue) begin
         read_addr_q <= issue_last ? '0 : read_addr_q + 1'b1;
@@ -306,6 +329,7 @@ module cfi_postproc
       a_last_q  <= !issue_token && issue_last;
       a_bank_q  <= issue_bank;
       a_flash_q <= issue_flash;
+      a_line_q  <= issue_line;
     end
     if (a_valid_q) begin
       b_token_q <= a_token_q;
@@ -313,6 +337,7 @@ module cfi_postproc
       b_last_q  <= a_last_q;
       b_bank_q  <= a_bank_q;
       b_flash_q <= a_flash_q;
+      b_line_q  <= a_line_q;
     end
     for (int b = 0; b < Banks; b++) begin
       if (a_valid_q && !a_token_q && (a_bank_q == 1'(b))) begin
@@ -353,6 +378,7 @@ module cfi_postproc
     out_push_entry.mark.token = b_token_q;
     out_push_entry.mark.first_gate = b_first_q;
     out_push_entry.mark.last_gate = b_last_q;
+    out_push_entry.line = b_line_q;
     out_push_entry.record = b_token_q ? '0 : b_rdata_q[b_bank_q];
     out_push_entry.record[RecFlashBit] = b_flash_q;
   end
@@ -374,12 +400,12 @@ module cfi_postproc
 
   assign m_valid_o = !out_empty;
   assign out_pop = m_valid_o && m_ready_i;
-  assign desc_retire = out_pop && (out_head.mark.last_gate || out_head.mark.token);
+  assign ctx_retire = out_pop && (out_head.mark.first_gate || out_head.mark.token);
 
   always_comb begin
     m_beat_o.mark = out_head.mark;
-    m_beat_o.line = desc_q[desc_out_q[DescIdxW-1:0]].line;
-    m_beat_o.ctx = desc_q[desc_out_q[DescIdxW-1:0]].ctx;
+    m_beat_o.line = out_head.line;
+    m_beat_o.ctx = ctx_queue_q[ctx_out_q[CtxIdxW-1:0]];
     m_beat_o.record = out_head.record;
   end
 
@@ -393,8 +419,9 @@ module cfi_postproc
       in_take && in_beat.mark.last_gate && !in_beat.mark.token |-> 32'(gate) + 1 == 32'(gates))
 
   // buffers
-  `CFI_ASSERT(DescNoOverflow, desc_push |-> desc_count < DescPtrW'(DescDepth) || desc_retire)
-  `CFI_ASSERT(DescIssueBehindWrite, DescPtrW'(desc_issue_q - desc_out_q) <= desc_count)
+  `CFI_ASSERT(DescNoOverflow, desc_push |-> desc_count < DescPtrW'(DescDepth))
+  `CFI_ASSERT(CtxNoOverflow, desc_push |-> ctx_count < CtxPtrW'(CtxDepth))
+  `CFI_ASSERT(CtxNoUnderflow, ctx_retire |-> ctx_count != '0)
   `CFI_ASSERT(BankFillWhenFree, s1_valid_q && s1_last_q && !s1_token_q |-> !bank_full_q[s1_bank_q])
   `CFI_ASSERT(BankWriteWhenFree, s1_valid_q && !s1_token_q |-> !bank_full_q[s1_bank_q])
   `CFI_ASSERT(BankReadWhenFull, issue && !issue_token |-> bank_full_q[issue_bank])
