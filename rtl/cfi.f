@@ -16,4 +16,9 @@ rtl/cfi_wf_proj.sv
 rtl/cfi_wf_sub.sv
 rtl/cfi_wall_filter.sv
 rtl/cfi_autocorr.sv
+rtl/cfi_sa_pkg.sv
+rtl/cfi_sa_runsum.sv
+rtl/cfi_sa_axial.sv
+rtl/cfi_sa_lateral.sv
+rtl/cfi_spatial_avg.sv
 rtl/cfi_top.sv
