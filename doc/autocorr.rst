@@ -17,7 +17,83 @@ E-1. The sums are exact, in units of 2^-10 LSB^2, and are carried in AcfW = 53 b
    R1_im = sum over n = 1..E-1 of yq[n] * yi[n-1] - yi[n] * yq[n-1]
 
 so R1 = sum y[n] * conj(y[n-1]). R0 is unsigned, R1_re and R1_im are signed. No sum can overflow, because
-|yi|, |yq| < 2^23 in these units, so R0 < 2^52 and |R1_re|, |R1_im| < 2^52 for any input. For the output of
+``|yi|, |yq| < 2^23`` in these units, so ``R0 < 2^52`` and ``|R1_re|, |R1_im| < 2^52`` for any input. For the output of
 an orthonormal filter R0 is below 2^46.
 
-Because the sums are exact, R0 >= |R1|, and so R0 >= |R1_re| and R0 >= |R1_im|, on every beat.
+Because the sums are exact, ``R0 >= |R1|``, and so ``R0 >= |R1_re|`` and ``R0 >= |R1_im|``, on every beat.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``s_valid_i``, ``s_ready_o``, ``s_beat_i``
+     - in, out, in
+     - 1, 1, cfi_filt_beat_t
+     - Filtered samples from the wall filter. ``s_ready_o`` is a flop.
+   * - ``m_valid_o``, ``m_ready_i``, ``m_beat_o``
+     - out, in, out
+     - 1, 1, cfi_acf_beat_t
+     - One beat per ensemble or token to the spatial averaging unit, driven from flops
+
+Pipeline
+--------
+
+A skid buffer (cfi_skid) registers ``s_ready_o``. Every accepted sample is registered together with the
+previous sample of the stream, and six 24 x 24 products are formed from the pair in two stages: yi², yq²,
+yi[n]·yi[n-1], yq[n]·yq[n-1], yq[n]·yi[n-1] and yi[n]·yq[n-1]. The next stage adds them into the three
+per-sample terms, with the lag-one terms forced to zero on the ensemble's first sample, and the stage after
+that adds the terms into three 53-bit sums, which restart on the first sample. When the ensemble's last sample
+has been added, the sums enter a four-entry output queue, and a flop stage drives ``m_beat_o``.
+
+.. list-table:: Stage timing, in cycles after a sample is accepted
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - 1
+     - sample and previous sample registered
+   * - 2
+     - partial products
+   * - 3
+     - products
+   * - 4
+     - per-sample terms
+   * - 5
+     - sums, the last sample's sums enter the output queue
+
+The unit takes one sample a cycle while its output is free. It accepts a beat that ends an ensemble, or a
+token, only while it holds a credit for a place in the output queue, and the other beats without one. Four
+credits cover the six-cycle round trip at the highest result rate of one per four cycles.
+
+Markers and context
+-------------------
+
+The output beat carries first_line, last_line, first_gate and last_gate, each set when any sample of the
+ensemble had it set. A token is one input beat and one output beat with only mark.token set and zero sums.
+The group context is pushed into a four-entry context queue on a group's first sample (first_line,
+first_gate and first_sample set) and on a token, and popped when the group's last ensemble or the token
+leaves the output stage. ``m_beat_o.ctx`` shows the head of that queue on every beat. The unit needs neither
+E nor G from the context, because the markers delimit ensembles and groups.
+
+Assertions
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Checks
+   * - AcfIn_hold, AcfOut_hold
+     - valid held with a stable beat until taken, at both streams
+   * - AcfCredit, AcfOutRoom, AcfCtxAvailable, AcfCtxBound
+     - no queue overflows and a context is present for every output beat
+   * - AcfPowerReal, AcfPowerImag
+     - ``R0 >= |R1_re|`` and ``R0 >= |R1_im|`` on every output beat
+   * - AcfPowerMagnitude
+     - R0² >= R1_re² + R1_im² on every output beat (simulation only)

@@ -50,8 +50,8 @@ The division by 2^26 rounds half up, and sat24 then limits the result to the sig
 -2^23 to 2^23 - 1. The output y[n] is s18.5.
 
 For an orthonormal basis neither saturation can act. The projection is bounded by the norm of the ensemble,
-|c_k| <= sqrt(32) * 2^15 = 2^17.5 LSB, below the c range of 2^18. The filtered ensemble is (I - P)x plus
-rounding, so |y[n]| <= 2^17.5 + 1 LSB, below the y range of 2^18.
+``|c_k| <= sqrt(32) * 2^15 = 2^17.5`` LSB, below the c range of 2^18. The filtered ensemble is (I - P)x plus
+rounding, so ``|y[n]| <= 2^17.5 + 1`` LSB, below the y range of 2^18.
 
 The filtered samples go to the autocorrelation unit, which forms the lag-zero and lag-one sums as the
 Autocorrelation chapter defines them.
@@ -76,7 +76,7 @@ component and every k from 0 to order the filter therefore guarantees
    |sum_n b_k[n] * y[n]| <= 2^-10 + sum_j |c_j| * |g_kj - delta_kj| + 2^-6 * sum_n |b_k[n]|     (LSB)
 
 with j and n running over 0..order and 0..E-1. For an orthonormal basis the Gram term vanishes, and because
-sum_n |b_k[n]| <= sqrt(E) for a unit vector, the bound is
+``sum_n |b_k[n]| <= sqrt(E)`` for a unit vector, the bound is
 
 .. code-block:: none
 
@@ -85,3 +85,197 @@ sum_n |b_k[n]| <= sqrt(E) for a unit vector, the bound is
 which is 0.032 LSB at E = 4 and 0.089 LSB at E = 32. A basis quantized to s1.22 is orthonormal only to within
 about 2^-22 per Gram entry, so the tests check the first form, with the Gram term computed from the stored
 words, on every ensemble.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``s_valid_i``, ``s_ready_o``, ``s_beat_i``
+     - in, out, in
+     - 1, 1, cfi_sample_beat_t
+     - Sample stream from the slow-time reader. ``s_ready_o`` is a flop.
+   * - ``proj_coef_read_o``, ``proj_coef_addr_o``
+     - out
+     - 1, 6
+     - Projection pass read of the coefficient store, address {page, n}
+   * - ``proj_coef_data_i``
+     - in
+     - 120
+     - b_k[n] at bits [24k+23:24k], valid CoefReadLatency = 2 cycles after the address
+   * - ``sub_coef_read_o``, ``sub_coef_addr_o``, ``sub_coef_data_i``
+     - out, out, in
+     - 1, 6, 120
+     - Subtraction pass read port, same format and latency
+   * - ``page_release_o``, ``page_release_page_o``
+     - out
+     - 1, 1
+     - One pulse with the page for every group or token that the filter retires
+   * - ``m_valid_o``, ``m_ready_i``, ``m_beat_o``
+     - out, in, out
+     - 1, 1, cfi_filt_beat_t
+     - Filtered sample stream to the autocorrelation unit, driven from flops
+
+Pipeline
+--------
+
+A two-entry skid buffer (cfi_skid) takes the sample stream and registers ``s_ready_o``. Behind it the writer
+accepts at most one beat a cycle, stores the sample in the ensemble buffer and starts it down the projection
+pipeline. The ensemble buffer holds three ensembles of up to 32 samples in flops (3 x 32 x 32 bits), used as a
+ring of slots. A slot is normally filled, waits while the projection of its ensemble completes, and is then
+read by the subtraction pass. The group context (E, order, page) is taken from the context of the group's
+first beat and kept in the writer, so every sample carries its own E, order and page down the pipeline.
+
+The projection pass presents the coefficient address from a register in the cycle after the sample is
+accepted. The ten 16 x 24 products (I and Q for five vectors) take two stages, the lower 12 bits of b_k and the
+upper 12 bits being multiplied in the first and the partial products added in the second. The accumulators
+are 46 bits wide and are seeded with the rounding half 2^12 on the ensemble's first sample, so the rounding
+of c_k needs no adder. When the last sample has been added, c_k is saturated and written to the slot's own
+coefficient register (3 slots x 10 x 28 bits). Vectors above the order are forced to zero there.
+
+When an ensemble's last sample reaches the coefficient data stage, its descriptor (slot, E, order, page,
+markers, group end) enters an eight-entry ensemble queue. The subtraction sequencer takes the head of the
+queue and issues one sample a cycle, and takes the next descriptor on the same edge as the last sample of
+the current one, so consecutive ensembles leave without a gap. The subtraction pass presents its coefficient
+address and reads the sample from the buffer in the same cycle, loads the slot's coefficients into a working
+register as the ensemble's first sample passes, forms the ten c x 24 products in two stages (28 x 12 and 28 x
+13 partial products, then their sum), adds the products and x[n]·2^31 + 2^25 in a three-level adder tree with
+one level a stage, and saturates y[n] from the upper bits of the sum.
+
+.. list-table:: Stage timing, in cycles after the writer accepts the sample (projection) or the sequencer
+   issues it (subtraction)
+   :header-rows: 1
+
+   * - Cycle
+     - Projection pass
+     - Subtraction pass
+   * - 1
+     - coefficient address
+     - coefficient address, buffer read
+   * - 2
+     -
+     - buffer data registered, coefficients loaded on the first sample
+   * - 3
+     - coefficient data, descriptor of the last sample enters the ensemble queue
+     - coefficient data, page release decided for a group's last sample or a token
+   * - 4
+     - partial products
+     - partial products
+   * - 5
+     - products
+     - products
+   * - 6
+     - accumulators
+     - adder tree level 1
+   * - 7
+     - c_k held in the slot register
+     - adder tree level 2
+   * - 8
+     -
+     - adder tree level 3, y[n] enters the output queue
+
+The projection latency is 6 cycles, counted from the cycle in which the writer accepts an ensemble's last
+sample to the cycle in which the subtraction pass presents the address of that ensemble's first sample. With
+the sequencer idle, the descriptor is visible in the queue 4 cycles after the last sample is accepted, the
+sequencer takes it in the next cycle and issues the first sample in the cycle after that. The coefficient
+working register is loaded one cycle after c_k has been written, so the two passes need no handshake beyond
+the queue.
+
+Buffer slots
+~~~~~~~~~~~~
+
+A slot is pending from the acceptance of its ensemble's last sample until the sequencer issues that
+ensemble's last sample. The writer may write sample n into a pending slot only while the subtraction pass is
+reading that slot and has already issued sample n, and it may never write the last sample of its own ensemble
+there. A slot therefore holds at most one ensemble that still has to be subtracted, and an overwritten sample
+has always been read, since a buffer write and the subtraction's read of the same entry on one edge return the
+old value to the read.
+
+At a fixed E the writer enters the third slot after the one that is being read 2E+1 cycles after that slot's
+last sample was accepted, while the read of sample n of that slot is issued 6+n cycles after it. At E = 4 the
+margin is three cycles, so the filter accepts one sample a cycle at every fixed configuration, across
+ensembles, lines, groups and frames. Two slots would leave no margin at E = 4.
+
+Flow control
+~~~~~~~~~~~~
+
+The pipeline behind the writer never stalls. The subtraction sequencer issues a sample only while it holds a
+credit for a place in the twelve-entry output queue, which covers the nine cycles from issue to the queue and
+the round trip of the credit. The output queue feeds a flop stage that drives ``m_valid_o`` and ``m_beat_o``,
+and ``m_ready_i`` reaches nothing but the output stage, the credit counter and the queue, so there is no
+combinational path from ``m_ready_i`` to ``s_ready_o``.
+
+Backpressure on the output stops the sequencer. The writer then runs on until it finds a pending slot that
+the sequencer is not reading, and the skid buffer drops ``s_ready_o`` one cycle later.
+
+Changes of E, order and page
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each pass takes E, order and page from the ensemble that it is working on, so groups of different
+configurations follow each other without a gap, and neither pass waits for the other to change its setting.
+A higher E never stalls the input. At a commit that lowers E, the last long ensemble holds its slot while the
+subtraction pass works through it, so the writer fills the other two slots with short ensembles and then
+waits to finish the third. The input stalls once, for at most E_old + 6 cycles (the old ensemble length plus
+the projection latency), and the filter then runs at one sample a cycle again.
+
+Groups and tokens
+-----------------
+
+The group context is pushed into a four-entry context queue when the writer accepts a group's first beat
+(first_line, first_gate and first_sample set) or a token, and popped when the group's last beat or the token
+leaves the output stage. ``m_beat_o.ctx`` carries the head of that queue on every beat, which is the group's
+own context on its first beat and on a token. A group's first beat or a token waits while four contexts are
+in flight, which never happens at a fixed configuration because a group is at least 16 ensembles long.
+
+A token (mark.token set) is one beat. It writes no buffer entry and reads no coefficient, and it travels
+through the projection pipeline, the ensemble queue and the subtraction pipeline in its place between the
+ensembles, so it leaves in order as one beat with its markers unchanged. Its data field is zero.
+
+Markers on the output are set per ensemble. first_sample and last_sample mark samples 0 and E-1.
+first_line, last_line, first_gate and last_gate are set on every sample of an ensemble in which any input
+beat had them set, which matches the reader, which sets them on every read of the gate or beam.
+
+Page release
+~~~~~~~~~~~~
+
+``page_release_o`` pulses for one cycle, with the page in ``page_release_page_o``, for every group and every
+token, in order. For a group the pulse comes in the cycle after the coefficient data of its last sample has
+been returned to the subtraction pass (four cycles after that sample is issued), so no read of the page
+follows it. For a token it comes at the same point of the token's passage. Holds and releases therefore pair
+one for one, dropped slots included.
+
+Assertions
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Checks
+   * - FilterIn_hold, FilterOut_hold
+     - valid held with a stable beat until taken, at both streams
+   * - FilterFirstSample, FilterLastSample, FilterTokenAligned
+     - the input markers agree with the sample count of the group's E
+   * - FilterPendingDisjoint
+     - the writer never completes an ensemble in a pending slot
+   * - FilterBufferNoOverwrite, FilterBufferReadWritten
+     - every buffered sample is read exactly once before it is overwritten (simulation only)
+   * - FilterCoefReady, FilterCoefNotOverwritten
+     - c_k of a slot is complete when loaded and is not replaced before it is loaded
+   * - FilterSequencedPending
+     - the sequencer only reads pending slots
+   * - FilterCredit, FilterOutRoom, FilterQueueBound, FilterCtxAvailable
+     - no queue overflows and a context is present for every output beat
+
+Resources
+---------
+
+The filter has twenty multipliers: ten 16 x 24 in the projection pass and ten 28 x 24 in the subtraction
+pass, each in two stages. The flops in arrays are the ensemble buffer (3,072 bits), the slot coefficients
+(840 bits), the working coefficients (280 bits), the output queue (12 x 56 bits) and the context queue
+(4 contexts).
