@@ -1,0 +1,113 @@
+AXI writer
+==========
+
+The AXI writer packs records four to a 128-bit beat, cuts every line into INCR bursts and drives the AW, W and
+B channels of the record port. Data and addresses are handled apart. Records go into a data buffer of two full
+bursts as they arrive, while a planner computes each line's address and cuts the line into bursts. A burst's
+AW and its first W beat both wait until every beat of the burst is in the buffer, so WVALID never drops inside
+a burst. The burst rules, the write strobes and the frame-done and error outputs are those of the
+specification (Bursts in the interface chapter).
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - ``s_valid_i``, ``s_ready_o``, ``s_beat_i``
+     - in, out, in
+     - Line stream of records (``cfi_rec_beat_t``) and frame-close tokens
+   * - ``m_axi_aw*``, ``m_axi_w*``, ``m_axi_b*``
+     - both
+     - AXI4 write master, as in the interface chapter
+   * - ``frame_done_o``, ``frame_aborted_o``
+     - out
+     - One-cycle pulse when a frame-close token has passed and every B response before it has returned, with
+       the token's aborted flag
+   * - ``axi_error_o``
+     - out
+     - One-cycle pulse for every B response other than OKAY
+
+.. list-table:: Parameters
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Description
+   * - ``AxiAddrW``
+     - 40
+     - Address width; the low bits of the grid base are used
+   * - ``AxiIdW``
+     - 4
+     - ID width
+   * - ``AxiId``
+     - 0
+     - The constant AWID
+
+Packing
+-------
+
+The input passes through a ``cfi_skid`` holding only the fields the writer uses. Gate g of a line goes to lane
+g mod 4 of the beat being filled, which sits in the data buffer itself. The beat is committed on lane 3 or on
+the line's last gate, and its lane mask is stored with it. The data buffer is 32 beats of 128 bits in flops,
+two full bursts, and a record is taken only while a buffer entry is free.
+
+Line address and burst planner
+------------------------------
+
+On a line's first record the planner takes the grid base, the line pitch, G and the line index. The address
+``grid_base + line·line_pitch`` takes three stages: two 12 x 10 partial products of the line index and the
+pitch in beats, their sum, then the add of the base. The result and the line length in beats enter a
+four-entry line queue. A first record or a token is taken only while that queue and its pipeline have room.
+
+The planner takes one line at a time from the queue and emits one burst per cycle into an eight-entry burst
+queue. Each burst is as long as possible, up to 16 beats, without passing the next 4 KB boundary or the end of
+the line. Only the low 12 address bits decide the length, so the cut needs a 5-bit compare and the address
+advance is one add. Each burst entry carries the running count of planned beats at its end. A token becomes a
+token entry behind the last burst of its frame.
+
+AW and W channels
+-----------------
+
+The AW and W channels walk the burst queue with their own pointers, and an entry leaves the queue when both
+have passed it. A burst is buffered once the running count of committed beats reaches the burst's end count.
+
+* AW: a buffered burst is loaded into the AW output register when fewer than eight bursts are issued without a
+  B response. A token entry records the number of bursts issued so far as the frame's target and pushes it into
+  a four-entry frame queue.
+* W: a buffered burst starts when the W output register is free, and its beats then follow at one per cycle
+  while WREADY allows. WLAST is set on the burst's last beat, and the lane mask sets WSTRB. W skips token
+  entries.
+
+Both output registers load from registered state, so every AXI output comes from a flop. The W channel may run
+ahead of the AW channel when the outstanding limit holds AW back.
+
+B channel and frame done
+------------------------
+
+BREADY is high from the first cycle after reset. Every B response increments a count, and a response other
+than OKAY pulses ``axi_error_o`` one cycle later, with no effect on the traffic. The head of the frame queue is
+done when the B count reaches its target, which pulses ``frame_done_o`` with the frame's aborted flag. A frame
+without a well-formed line therefore reports done as soon as its token passes and the earlier bursts have
+answered.
+
+Throughput
+----------
+
+With AWREADY and WREADY high and B responses returning within a few cycles, the writer takes one record per
+cycle without a stall. A 16-beat burst is filled in 64 cycles and sent in 16, so the second half of the data
+buffer always has room. When AXI stalls, the data buffer, the burst queue and the line queue fill in turn and
+``s_ready_o`` falls, so no record is dropped or repeated.
+
+Assertions
+----------
+
+The unit asserts at its AXI pins that AWVALID and WVALID hold with a stable payload until taken, that WVALID
+stays high between the beats of a burst, that every burst has AWLEN+1 beats with WLAST on the last only, that
+AWLEN is below 16, that no burst crosses a 4 KB boundary, that at most eight bursts are outstanding and that no
+B response arrives without one. Internally it asserts the input line framing, that the data buffer, burst
+queue, line queue and frame queue never overflow or underflow, and that the planner's bursts stay inside their
+page.
