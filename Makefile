@@ -6,7 +6,7 @@ include tools/tools.mk
 RTL_F := rtl/cfi.f
 TOP := cfi_top
 
-.PHONY: ci lint test elab clean
+.PHONY: ci lint test elab tables clean
 
 ci: lint elab test
 
@@ -21,6 +21,9 @@ test:
 
 elab:
 	$(ELAB)
+
+tables:
+	python3 rtl/gen_est_tables.py > rtl/cfi_est_tables_pkg.sv
 
 clean:
 	rm -rf build

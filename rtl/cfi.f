@@ -21,4 +21,12 @@ rtl/cfi_sa_runsum.sv
 rtl/cfi_sa_axial.sv
 rtl/cfi_sa_lateral.sv
 rtl/cfi_spatial_avg.sv
+rtl/cfi_est_tables_pkg.sv
+rtl/cfi_est_delay.sv
+rtl/cfi_est_lzc.sv
+rtl/cfi_est_recip.sv
+rtl/cfi_est_phase.sv
+rtl/cfi_est_power.sv
+rtl/cfi_est_variance.sv
+rtl/cfi_estimator.sv
 rtl/cfi_top.sv
