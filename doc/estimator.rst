@@ -78,8 +78,8 @@ R0 >= |R1|. The steps below give the stated result for any 59-bit input, legal o
 Tables
 ~~~~~~
 
-Every entry is floor(v + 1/2) of a value v evaluated in double precision. No entry lies within 10^-3 of a
-rounding tie, so any correct double-precision evaluation gives the same integers.
+Every entry is floor(v + 1/2) of a value v evaluated in double precision. No entry lies within 5 x 10^-4 of
+a rounding tie, so any correct double-precision evaluation gives the same integers.
 
 .. list-table::
    :header-rows: 1
