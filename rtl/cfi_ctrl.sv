@@ -262,7 +262,7 @@ module cfi_ctrl
     end
   end
 
-  // the legal flag lags the shadow by one cycle, so the cycle after a shadow write neither applies nor refuses
+  // the legal flag lags the shadow by one cycle, so no commit applies in the cycle after a shadow write
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       shadow_q  <= CfgReset;
