@@ -21,6 +21,11 @@ FIXED = [
     dict(name="e32_o0", ensemble=32, order=0, gates=64, beams=4, groups=1, axial=1, lateral=1),
 ]
 
+# tone anywhere in the band, so some gates keep only the filtered noise
+FULL_BAND = [
+    dict(name="e4_o1_fullband", ensemble=4, order=1, gates=64, beams=4, groups=1, axial=1, lateral=1, band="full"),
+]
+
 
 def random_configs(rng, count):
     configs = []
@@ -75,9 +80,10 @@ def make_ensembles(rng, cfg, basis):
     clutter *= CLUTTER_PEAK / peak
     clutter_peak = np.abs(clutter).max(axis=-1, keepdims=True)
 
-    # blood tone in the filter passband, noise at the stated snr
+    # blood tone in the filter passband unless asked otherwise, noise at the stated snr
     amplitude = clutter_peak * 10 ** (-CLUTTER_TO_BLOOD_DB / 20)
-    frequency = rng.choice(passband(basis), size=shape + (1,))
+    band = passband(basis) if cfg.get("band", "pass") == "pass" else np.arange(4096) / 4096 - 0.5
+    frequency = rng.choice(band, size=shape + (1,))
     start = rng.uniform(0, 2 * np.pi, size=shape + (1,))
     blood = amplitude * np.exp(1j * (2 * np.pi * frequency * n + start))
     noise_sigma = amplitude * 10 ** (-BLOOD_SNR_DB / 20) / np.sqrt(2)
@@ -156,7 +162,7 @@ def main():
 
     rng = np.random.default_rng(args.seed)
     os.makedirs(args.out, exist_ok=True)
-    for cfg in FIXED + random_configs(rng, args.random):
+    for cfg in FIXED + random_configs(rng, args.random) + FULL_BAND:
         basis = orthonormal_basis(cfg["ensemble"], cfg["order"])
         coef = quantise_basis(basis)
         i, q = make_ensembles(rng, cfg, basis)
