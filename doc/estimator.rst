@@ -55,8 +55,8 @@ context FIFO until the line's last_gate beat (or the token) leaves the unit. The
 valid on every beat of a line and on every token. The ensemble length E used for the power code of every beat
 of a line is ctx.cfg.ensemble of that line's first_gate beat. The tap count comes with each beat.
 
-The input is accepted under a credit scheme. The datapath has a fixed latency of 20 cycles and feeds a
-24-entry output FIFO. s_ready_o is a register and is set when the beats in flight plus those in the output
+The input is accepted under a credit scheme. The datapath has 20 register stages and writes a 24-entry output
+FIFO, so a beat can leave 21 cycles after it was accepted. s_ready_o is a register and is set when the beats in flight plus those in the output
 FIFO leave room for one more, and the context FIFO has a free entry. With m_ready_i held high the unit
 accepts a beat every cycle indefinitely. The context FIFO can only fill when more than three lines or tokens
 are in flight at once, which a legal line stream with at least 16 gates per line never produces.
@@ -269,10 +269,11 @@ angle lies near a rounding half point. The power and variance codes have pre-rou
 Pipeline
 --------
 
-The datapath is 20 register stages from the input register to the output FIFO. Every stage has a valid bit
-that is reset, and the datapath registers have no reset. No stage stalls. Leading-zero counts are split into
-a per-byte count and a select in the next stage, every table read has its own register stage, and every
-multiplier is at most 18 x 18 and followed by a register.
+The datapath is 20 register stages from the input register to the output FIFO write. Every stage has a valid
+bit that is reset, and the datapath registers have no reset. No stage stalls. Leading-zero counts are split
+into a per-byte count and a select in the next stage, every table read has its own register stage, every
+multiplier is at most 18 x 18 and is followed by a register, and no adder is wider than 35 bits except the
+59-bit negations of stage 2 and the 59-bit compare of stage 3, which have their stages to themselves.
 
 .. list-table::
    :header-rows: 1
@@ -294,52 +295,55 @@ multiplier is at most 18 x 18 and followed by a register.
      - mant(R0)
    * - 5
      - lz(X)
-     - LOG2 and RECIP reads for r
+     - LOG2 read
    * - 6
-     - xm, ym
-     - LOG2 interpolation, recip(r)
+     - xm, ym, exponent distance d
+     - slope product
    * - 7
-     - RECIP reads for xm
-     - c
+     - RECIP read for xm
+     - l
    * - 8
+     - slope product
+     - c
+   * - 9
      - recip(xm)
      - power code
-   * - 9
+   * - 10
      - ym * recip(xm)
      - carried
-   * - 10
+   * - 11
      - q
      - carried
-   * - 11
+   * - 12
      - ATAN and SQRT reads
      - carried
-   * - 12
-     - w, sq
-     - carried
    * - 13
-     - a, xm * sq
-     - carried
+     - slope products
+     - mant(R0) carried
    * - 14
-     - unfold, mg
-     - carried
+     - w, sq
+     - RECIP read for mant(R0)
    * - 15
-     - phase carried, pr
-     - carried
+     - a, xm * sq
+     - slope product
    * - 16
-     - pr >> (15 + d)
-     - carried
+     - unfold to phase, mg
+     - recip(r)
    * - 17
-     - rho
+     - pr
      - carried
    * - 18
-     - 255 * (65536 - rho) + 2^15
+     - rho
      - carried
    * - 19
-     - variance code, special cases
+     - 255 * (65536 - rho) + 2^15
      - carried
    * - 20
-     - output FIFO write
-     - output FIFO write
+     - variance code and special cases
+     - carried
+
+The phase is carried from stage 16 and the power code from stage 9 to stage 20, where a token's codes are
+set to 0 and the beat is written to the output FIFO.
 
 Assertions
 ~~~~~~~~~~

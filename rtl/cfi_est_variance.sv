@@ -34,7 +34,7 @@ module cfi_est_variance
   localparam int unsigned RatioProdW = MagW + RecipBaseW;
   localparam int unsigned RhoW = 20;
   localparam int unsigned LevelW = 30;
-  localparam int unsigned RhoOne = 1 << 16;
+  localparam int unsigned LevelBias = 255 * (1 << 16) + (1 << 15);
   localparam logic signed [DistanceW-1:0] DistanceLimit = DistanceW'(DistanceMax);
   localparam logic signed [LevelW-17:0] LevelMax = (1 << VarW) - 1;
 
@@ -137,14 +137,11 @@ module cfi_est_variance
     s18_rho_q <= (ratio_half + RhoW'(1)) >> 1;
   end
 
-  // stage 19, scaled complement
-  logic signed [LevelW-1:0] complement;
+  // stage 19, 255 * (2^16 - rho) + 2^15 as one three-input sum
   logic signed [LevelW-1:0] s19_level_q;
 
-  assign complement = LevelW'(RhoOne) - LevelW'(s18_rho_q);
-
   always_ff @(posedge clk_i) begin
-    s19_level_q <= (complement <<< 8) - complement + LevelW'(1 << 15);
+    s19_level_q <= LevelW'(LevelBias) + LevelW'(s18_rho_q) - (LevelW'(s18_rho_q) <<< 8);
   end
 
   // stage 20, code and special cases
