@@ -56,9 +56,9 @@ valid on every beat of a line and on every token. The ensemble length E used for
 of a line is ctx.cfg.ensemble of that line's first_gate beat. The tap count comes with each beat.
 
 The input is accepted under a credit scheme. The datapath has 20 register stages and writes a 24-entry output
-FIFO, so a beat can leave 21 cycles after it was accepted. s_ready_o is a register and is set when the beats in flight plus those in the output
-FIFO leave room for one more, and the context FIFO has a free entry. With m_ready_i held high the unit
-accepts a beat every cycle indefinitely. The context FIFO can only fill when more than three lines or tokens
+FIFO, so a beat can leave 21 cycles after it was accepted. s_ready_o is a register and is set when the beats
+in flight plus those in the output FIFO leave room for one more, and the context FIFO has a free entry. With
+m_ready_i held high the unit accepts a beat every cycle indefinitely. The context FIFO can only fill when more than three lines or tokens
 are in flight at once, which a legal line stream with at least 16 gates per line never produces.
 
 Arithmetic
@@ -113,6 +113,10 @@ RECIP has 128 segments over a mantissa in [1, 2) and holds the reciprocal with 1
 segments and holds 16 * log2 in units of 2^-8 of a power code. LOGN is read without interpolation. ATAN and
 SQRT share 128 segments over a ratio in [0, 1], ATAN in units of 2^-6 phase LSB (pi = 2048) and SQRT with 15
 fraction bits.
+
+The generated table package (make tables) holds each interpolated table as its first entries, one for each
+segment, and the difference from each entry to the next, so the hardware reads both operands of the
+interpolation directly.
 
 Normalisation
 ~~~~~~~~~~~~~
