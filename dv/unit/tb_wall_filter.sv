@@ -490,6 +490,8 @@ module tb_wall_filter;
           if ((e.mark.token || (e.mark.first_line && e.mark.first_gate && e.mark.first_sample))
               && m_beat_o.ctx !== e.ctx)
             fail($sformatf("beat %0d: context differs", outputs_checked));
+          if (e.mark.token && m_beat_o.y !== '0)
+            fail($sformatf("beat %0d: token carries data %h", outputs_checked, m_beat_o.y));
           if (!e.mark.token) begin
             checks[0].yi.push_back(int'(m_beat_o.y.i));
             checks[0].yq.push_back(int'(m_beat_o.y.q));
