@@ -194,8 +194,7 @@ offset of 160 cancels the 2^-10 unit, so the code is 16 * log2(R0 / (E * T)). Wi
    power = min(max((c + 128) >> 8, 1), 1023)
 
 R0 = 0 gives power 0. E and T are used as 6-bit indices, so an out-of-range value reads the table entry of
-that index, and 0 reads 0. For E and T in their legal ranges the largest code is 944, so the upper clamp
-never acts.
+that index, and 0 reads 0. LOGN is never negative, so no code exceeds 944 and the upper clamp never acts.
 
 Variance
 ~~~~~~~~
@@ -214,7 +213,8 @@ n, xm, j, g from the phase steps and n0, r from the power steps:
    variance = min(max((255 * (65536 - rho) + 2^15) >> 16, 0), 255)
 
 The step for rho equals (pr + 2^(15+d)) >> (16 + d), a rounding to nearest. Because pr < 2^34, rho is 0 for
-every d >= 19. d < 0 means X > R0, which no legal input has, and gives variance 0. The remaining cases are:
+every d >= 19. d < 0 means X > R0, which no legal input has, and gives variance 0. Because rho is never
+negative, the upper clamp of the variance never acts. The remaining cases are:
 
 .. list-table::
    :header-rows: 1

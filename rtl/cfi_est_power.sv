@@ -152,8 +152,6 @@ module cfi_est_power
       power_o <= '0;
     end else if (code_whole < CodeMin) begin
       power_o <= PowerW'(CodeMin);
-    end else if (code_whole > CodeMax) begin
-      power_o <= '1;
     end else begin
       power_o <= PowerW'(code_whole);
     end
@@ -164,6 +162,8 @@ module cfi_est_power
   assign zero_o  = s4_zero_q;
 
   `CFI_ASSERT(PowerNormalised, valid_i[4] && !s4_zero_q |-> s4_mant_q[MantW-1])
+  // the exponent term tops out at 58, so the code never passes 944 and needs no upper clamp
+  `CFI_ASSERT(PowerCodeMax, valid_i[9] |-> $past(code_whole) <= CodeMax)
   `CFI_ASSERT(PowerZero, valid_i[9] |-> (power_o == '0) == $past(s8_zero))
 
 endmodule

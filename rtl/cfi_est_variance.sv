@@ -166,8 +166,6 @@ module cfi_est_variance
       variance_o <= '1;
     end else if (level_whole < 0) begin
       variance_o <= '0;
-    end else if (level_whole > LevelMax) begin
-      variance_o <= '1;
     end else begin
       variance_o <= VarW'(level_whole);
     end
@@ -175,6 +173,8 @@ module cfi_est_variance
 
   `CFI_ASSERT(VarMagRange, valid_i[16] && !$past(s6_flags_q.r1_zero, 10)
                            |-> s16_mag_q[MagW-1:15] != '0)
+  // rho is never negative, so the level never passes 255.5 and needs no upper clamp
+  `CFI_ASSERT(VarLevelMax, valid_i[20] |-> $past(level_whole) <= LevelMax)
   `CFI_ASSERT(VarZero, valid_i[20] && $past(s19_flags.r0_zero) |-> variance_o == '0)
 
 endmodule
