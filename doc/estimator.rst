@@ -262,13 +262,13 @@ double precision, are:
      - min(max(round(255 * (1 - |R1| / R0)), 0), 255)
      - within 1 for R0 > 0 and R0 >= |R1|
 
-The table sizes leave a wide margin. Before its final rounding to a, the first-octant angle w / 64 stays
-within 0.06 LSB of 2048/pi * atan(Y/X) for every 59-bit input. The parts are the arctangent table with its
-interpolation (below 0.02 LSB over every q), the reciprocal (relative error below 2^-15.5 over every
-mantissa), the dropped low bits of X and Y (at most 2^-15 relative), and the rounding of q. A pre-rounding
-error below 1 LSB is enough for the 1 LSB bound, so results differ from the closed form only where the exact
-angle lies near a rounding half point. The power and variance codes have pre-rounding errors below 0.01 and
-0.05 code in the same way.
+The table sizes follow from an error budget with a wide margin. Before its final rounding to a, the
+first-octant angle w / 64 is budgeted to stay within 0.06 LSB of 2048/pi * atan(Y/X) for every 59-bit input.
+The parts are the arctangent table with its interpolation (below 0.02 LSB for every q), the reciprocal
+(relative error below 2^-15.5 for every mantissa), the dropped low bits of X and Y (at most 2^-15 relative),
+and the rounding of q. A pre-rounding error below 1 LSB is enough for the 1 LSB bound, so results differ
+from the closed form only where the exact angle lies near a rounding half point. The budgets for the power
+and variance codes are 0.01 and 0.05 code in the same way.
 
 Pipeline
 --------
