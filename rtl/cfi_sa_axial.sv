@@ -74,7 +74,7 @@ module cfi_sa_axial
   assign in_ctx = in_beat_i.ctx;
   assign is_token = in_beat_i.mark.token;
   assign group_start = !is_token && in_beat_i.mark.first_line && in_beat_i.mark.first_gate;
-  assign needs_ctx = is_token || group_start;
+  assign needs_ctx = (is_token && in_ctx.last_slot) || group_start;
   assign credit_ok = (credit_q != '0);
   assign take = in_valid_i && !flushing_q && credit_ok && !(needs_ctx && ctx_full_i);
   assign data_step = take && !is_token;
@@ -315,7 +315,8 @@ module cfi_sa_axial
 
   `CFI_ASSERT(AxialTokenDropped, in_valid_i && is_token |-> in_ctx.dropped)
   `CFI_ASSERT(AxialGroupKept, in_valid_i && group_start |-> !in_ctx.dropped && !in_ctx.aborted)
-  `CFI_ASSERT(AxialFirstSlot, in_valid_i && needs_ctx && in_ctx.first_slot |-> in_ctx.slot == '0)
+  `CFI_ASSERT(AxialFirstSlot,
+              in_valid_i && (is_token || group_start) && in_ctx.first_slot |-> in_ctx.slot == '0)
   `CFI_ASSERT(AxialCreditBound, credit_q <= CreditW'(Credits))
   `CFI_ASSERT(AxialCreditReturn, credit_return_i |-> credit_q < CreditW'(Credits))
   `CFI_ASSERT(AxialLastGate,

@@ -19,20 +19,16 @@ module cfi_sa_lateral
 
   localparam int unsigned Components = 3;
   localparam int unsigned AddrW = $clog2(LineBufDepth);
+  localparam int unsigned TailDepth = 4;
+  localparam int unsigned TailCountW = $clog2(TailDepth + 1);
 
   typedef enum logic [2:0] {
     OpNone,
     OpLine,
     OpFlush,
-    OpClose,
-    OpRetire
+    OpClose
   } op_e;
 
-  typedef enum logic [1:0] {
-    TailNone,
-    TailRetire,
-    TailClose
-  } tail_e;
 
   typedef struct packed {
     logic use_far;
@@ -53,7 +49,7 @@ module cfi_sa_lateral
   logic [GateW-1:0] flush_ptr_q;
   logic flush_far_q;
   cfi_sa_line_t flush_line_q;
-  tail_e tail_q;
+  logic [TailCountW-1:0] tail_count_q;
   logic [CreditW-1:0] credit_q;
 
   // read pipeline
@@ -100,12 +96,15 @@ module cfi_sa_lateral
   logic token_go;
   logic flush_go;
   logic tail_go;
+  logic tail_push;
+  logic tail_full;
   logic flush_last;
 
   assign write_slot = (kind3_q == OpLine);
   assign head_data = head_valid_i && !head_i.token;
   assign head_token = head_valid_i && head_i.token;
-  assign flush_busy = flush_active_q || (tail_q != TailNone);
+  assign flush_busy = flush_active_q || (tail_count_q != '0);
+  assign tail_full = (tail_count_q == TailCountW'(TailDepth));
   assign credit_ok = (credit_q != '0);
   assign line_done = head_i.last_gate;
   assign frame_done = line_done && head_i.line.frame_end;
@@ -118,9 +117,12 @@ module cfi_sa_lateral
   assign write_go = head_data && !near_valid_q && !write_slot && address_free &&
                     !(frame_done && flush_busy);
   assign line_go = head_data && near_valid_q && !write_slot && !flush_busy && credit_ok;
-  assign token_go = head_token && !flush_busy;
+  // a token with no line to flush at most queues a frame-close token, so it need not wait for a
+  // running flush
+  assign token_go = head_token && (near_valid_q ? !flush_busy : !(head_i.close && tail_full));
   assign flush_go = flush_active_q && !write_slot && !write_go && credit_ok;
-  assign tail_go = !flush_active_q && (tail_q != TailNone) && credit_ok;
+  assign tail_go = !flush_active_q && (tail_count_q != '0) && credit_ok;
+  assign tail_push = (token_go && head_i.close) || ((write_go || line_go) && frame_done);
 
   assign head_pop_o = write_go || line_go || token_go;
 
@@ -133,7 +135,7 @@ module cfi_sa_lateral
       flush_ptr_q <= '0;
       flush_far_q <= 1'b0;
       flush_line_q <= '0;
-      tail_q <= TailNone;
+      tail_count_q <= '0;
       credit_q <= CreditW'(Credits);
     end else begin
       credit_q <= credit_q - CreditW'(line_go || flush_go || tail_go) + CreditW'(credit_return_i);
@@ -147,7 +149,6 @@ module cfi_sa_lateral
           flush_ptr_q <= '0;
           flush_far_q <= near_valid_q;
           flush_line_q <= head_i.line;
-          tail_q <= TailClose;
         end else begin
           near_valid_q <= 1'b1;
           far_valid_q <= near_valid_q;
@@ -165,7 +166,6 @@ module cfi_sa_lateral
           flush_far_q <= far_valid_q;
           flush_line_q <= near_q;
         end
-        tail_q <= head_i.close ? TailClose : TailRetire;
       end
 
       if (flush_go) begin
@@ -175,9 +175,8 @@ module cfi_sa_lateral
         end
       end
 
-      if (tail_go) begin
-        tail_q <= TailNone;
-      end
+      // frame-close tokens leave in order after the flush
+      tail_count_q <= tail_count_q + TailCountW'(tail_push) - TailCountW'(tail_go);
     end
   end
 
@@ -207,7 +206,7 @@ module cfi_sa_lateral
       op.gate = GateIdxW'(flush_ptr_q);
       op.line = flush_line_q.line;
     end else if (tail_go) begin
-      kind = (tail_q == TailClose) ? OpClose : OpRetire;
+      kind = OpClose;
     end
   end
 
@@ -324,8 +323,7 @@ module cfi_sa_lateral
 
   always_comb begin
     entry_o = '0;
-    entry_o.retire = (kind4_q == OpRetire);
-    entry_o.pop = pop4_q || (kind4_q == OpClose) || (kind4_q == OpRetire);
+    entry_o.pop = pop4_q || (kind4_q == OpClose);
     entry_o.mark.token = (kind4_q == OpClose);
     if ((kind4_q == OpLine) || (kind4_q == OpFlush)) begin
       entry_o.mark.first_gate = first4_q;
@@ -339,6 +337,7 @@ module cfi_sa_lateral
   end
 
   `CFI_ASSERT(LateralPortOnce, $onehot0({write_slot, write_go, line_go, flush_go}))
+  `CFI_ASSERT(LateralTailBound, tail_push |-> !tail_full || tail_go)
   `CFI_ASSERT(LateralPipeOnce, $onehot0({line_go, flush_go, tail_go}))
   `CFI_ASSERT(LateralCreditBound, credit_q <= CreditW'(Credits))
   `CFI_ASSERT(

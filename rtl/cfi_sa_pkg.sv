@@ -48,7 +48,6 @@ package cfi_sa_pkg;
 
   // lateral stage to output register
   typedef struct packed {
-    logic retire;
     logic pop;
     cfi_line_mark_t mark;
     logic [LineW-1:0] line;

@@ -36,7 +36,7 @@ module cfi_spatial_avg
       .m_data_o (in_beat)
   );
 
-  // group contexts, one entry per group or token until its last output
+  // contexts of the groups and frame-closing tokens still to be emitted
   logic ctx_push;
   logic ctx_pop;
   logic ctx_empty;
@@ -140,15 +140,13 @@ module cfi_spatial_avg
   );
 
   // output register, context joined from the context fifo
-  logic out_retire;
   logic out_load;
   logic m_valid_q;
   cfi_sum_beat_t m_beat_q;
 
-  assign out_retire = !out_empty && out_head.retire;
-  assign out_load = !out_empty && !out_head.retire && (!m_valid_q || m_ready_i);
-  assign out_pop = out_retire || out_load;
-  assign ctx_pop = out_pop && out_head.pop;
+  assign out_load = !out_empty && (!m_valid_q || m_ready_i);
+  assign out_pop  = out_load;
+  assign ctx_pop  = out_pop && out_head.pop;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
