@@ -311,9 +311,12 @@ returned. IRQ_STATUS.DONE is then set (with ABORTED for an aborted frame) and FR
 Register map
 ------------
 
-Registers are 32 bits wide at word addresses. Reserved bits read as zero and ignore writes. ``pstrb_i``
-selects the bytes written in every writable register and in the coefficient window. Accesses to unmapped
-addresses complete with ``pslverr_o`` set, reads return zero, and writes change nothing.
+Registers are 32 bits wide at word addresses, and ``paddr_i[1:0]`` is ignored. An access takes effect on the
+clock edge that ends its access phase, and a read returns the register contents of the access phase. Reserved
+bits read as zero and ignore writes. ``pstrb_i`` selects the bytes written in every writable register and in
+the coefficient window. Writes to the read-only registers ID and STATUS are ignored and complete without an
+error. Accesses to unmapped addresses, which include vectors 5 to 7 of each coefficient page (page offsets
+0x280 to 0x3FC), complete with ``pslverr_o`` set, reads return zero, and writes change nothing.
 
 .. list-table::
    :header-rows: 1
@@ -434,7 +437,9 @@ Counters
 ~~~~~~~~
 
 The six counters are 32 bits wide and saturate at 0xFFFFFFFF. Any write to a counter's address clears it,
-whatever the data and strobes.
+whatever the data and strobes, and completes without an error. Counters and status bits are updated a few
+cycles after the event at the port that causes them, and that latency is not specified, so software and tests
+must not depend on the exact cycle.
 
 Configuration and commit
 ------------------------
@@ -455,7 +460,9 @@ from the shadows. The set is legal when every one of these holds:
 Thresholds, the velocity limit, the flash settings and the grid base take any value.
 
 While a request is pending and the set is illegal, the request is refused: the pending bit clears,
-IRQ_STATUS.CONFIG is set, and the active set is unchanged. A legal pending request applies in one clock edge,
+IRQ_STATUS.CONFIG is set, and the active set is unchanged. A request written on one edge is refused on the
+next, so COMMIT and STATUS[1] read 1 for one cycle. The legality register describes the previous shadow set
+in the cycle after a shadow write, so a pending request neither applies nor is refused in that cycle. A legal pending request applies in one clock edge,
 which copies the shadows to the active set and clears the pending bit:
 
 * while ENABLE is 0, on the edge after the request is written,
@@ -480,6 +487,9 @@ Requests meeting in one cycle
      - The earlier request applies and the write sets a new pending request
    * - ENABLE and COMMIT set by one write
      - The request waits for the first group start, which applies it
+   * - Shadow write while a request is pending, and a group start opening slot 0 on the next edge
+     - The group uses the active set and the request waits for the next frame. With ENABLE 0 the request
+       applies one cycle later.
    * - Counter event and a write clearing the counter
      - The counter is cleared and the event is counted, so it reads 1
    * - Status event and a W1C write of the same bit
@@ -497,7 +507,9 @@ by 2^22). A configuration names its page in FILTER[8]. Order K uses vectors 0 to
 each. The basis is expected to be orthonormal over n = 0 to E-1. Other bases are processed with the same
 arithmetic, and the filter output saturates in its own format.
 
-The window is write-only. Reads return zero without an error. Bits [31:24] of a write are ignored.
+The window is write-only. Reads return zero without an error. Bits [31:24] of a write and ``pstrb_i[3]``
+are ignored, and each of ``pstrb_i[2:0]`` writes its byte of the coefficient. A write with ``pstrb_i[2:0]``
+zero to a free page changes nothing and completes without an error.
 
 A page is in use while any group that captured it has not yet left the wall filter's subtraction pass, dropped
 groups included, while ENABLE is 1 and the active set names it, and while ENABLE is 1 and a pending request
