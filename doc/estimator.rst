@@ -50,7 +50,7 @@ Stream behaviour
 Every input beat yields exactly one output beat, in order. The markers and the line index are passed through
 unchanged. A token beat carries no estimate, so its phase, power and variance fields are 0.
 
-The context of a line is taken from the input beat with first_gate set (or a token) and kept in a four-entry
+The context of a line is taken from the input beat with first_gate set (or a token) and kept in a five-entry
 context FIFO until the line's last_gate beat (or the token) leaves the unit. The output ctx field is therefore
 valid on every beat of a line and on every token. The ensemble length E used for the power code of every beat
 of a line is ctx.cfg.ensemble of that line's first_gate beat. The tap count comes with each beat.
@@ -58,8 +58,9 @@ of a line is ctx.cfg.ensemble of that line's first_gate beat. The tap count come
 The input is accepted under a credit scheme. The datapath has 20 register stages and writes a 24-entry output
 FIFO, so a beat can leave 21 cycles after it was accepted. s_ready_o is a register and is set when the beats
 in flight plus those in the output FIFO leave room for one more, and the context FIFO has a free entry. With
-m_ready_i held high the unit accepts a beat every cycle indefinitely. The context FIFO can only fill when more than three lines or tokens
-are in flight at once, which a legal line stream with at least 16 gates per line never produces.
+m_ready_i held high the unit accepts a beat every cycle indefinitely. With at least 16 gates per line, no more
+than three lines and a frame-close token are in the unit at once, so the context FIFO never holds the input
+back. Shorter lines, which the line stream never carries, can slow the input.
 
 Arithmetic
 ----------

@@ -15,7 +15,7 @@ module cfi_estimator
 
   localparam int unsigned Stages = 20;
   localparam int unsigned OutDepth = 24;
-  localparam int unsigned CtxDepth = 4;
+  localparam int unsigned CtxDepth = 5;
   localparam int unsigned UsedW = $clog2(OutDepth + 1);
   localparam int unsigned CtxCountW = $clog2(CtxDepth + 1);
   localparam int unsigned ShiftW = 6;
