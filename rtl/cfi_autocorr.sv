@@ -148,7 +148,7 @@ module cfi_autocorr
   cfi_wf_mult #(
       .WidthA(FiltW),
       .WidthB(FiltW),
-      .SplitW(FiltW / 2)
+      .ChunkW(FiltW / 3)
   ) u_square_i (
       .clk_i    (clk_i),
       .a_i      (y_q.i),
@@ -159,7 +159,7 @@ module cfi_autocorr
   cfi_wf_mult #(
       .WidthA(FiltW),
       .WidthB(FiltW),
-      .SplitW(FiltW / 2)
+      .ChunkW(FiltW / 3)
   ) u_square_q (
       .clk_i    (clk_i),
       .a_i      (y_q.q),
@@ -170,7 +170,7 @@ module cfi_autocorr
   cfi_wf_mult #(
       .WidthA(FiltW),
       .WidthB(FiltW),
-      .SplitW(FiltW / 2)
+      .ChunkW(FiltW / 3)
   ) u_lag_ii (
       .clk_i    (clk_i),
       .a_i      (y_q.i),
@@ -181,7 +181,7 @@ module cfi_autocorr
   cfi_wf_mult #(
       .WidthA(FiltW),
       .WidthB(FiltW),
-      .SplitW(FiltW / 2)
+      .ChunkW(FiltW / 3)
   ) u_lag_qq (
       .clk_i    (clk_i),
       .a_i      (y_q.q),
@@ -192,7 +192,7 @@ module cfi_autocorr
   cfi_wf_mult #(
       .WidthA(FiltW),
       .WidthB(FiltW),
-      .SplitW(FiltW / 2)
+      .ChunkW(FiltW / 3)
   ) u_lag_qi (
       .clk_i    (clk_i),
       .a_i      (y_q.q),
@@ -203,7 +203,7 @@ module cfi_autocorr
   cfi_wf_mult #(
       .WidthA(FiltW),
       .WidthB(FiltW),
-      .SplitW(FiltW / 2)
+      .ChunkW(FiltW / 3)
   ) u_lag_iq (
       .clk_i    (clk_i),
       .a_i      (y_q.i),

@@ -1,10 +1,10 @@
 `include "cfi_assert.svh"
 
-// signed product in two stages, split on the second factor
+// signed product in two stages: chunk products of the second factor, then their sum
 module cfi_wf_mult #(
     parameter  int unsigned WidthA   = 16,
     parameter  int unsigned WidthB   = 24,
-    parameter  int unsigned SplitW   = 12,
+    parameter  int unsigned ChunkW   = 8,
     localparam int unsigned ProductW = WidthA + WidthB
 ) (
     input  logic                       clk_i,
@@ -13,21 +13,32 @@ module cfi_wf_mult #(
     output logic signed [ProductW-1:0] product_o
 );
 
-  localparam int unsigned LowW = WidthA + SplitW + 1;
-  localparam int unsigned HighW = WidthA + WidthB - SplitW;
+  localparam int unsigned Chunks = (WidthB + ChunkW - 1) / ChunkW;
+  localparam int unsigned PartW = WidthA + ChunkW + 1;
 
-  logic signed [ LowW-1:0] low_q;
-  logic signed [HighW-1:0] high_q;
+  logic signed [PartW-1:0] part_q[Chunks];
 
-  // partial products
-  always_ff @(posedge clk_i) begin
-    low_q  <= LowW'(a_i) * $signed({1'b0, b_i[SplitW-1:0]});
-    high_q <= HighW'(a_i) * $signed(b_i[WidthB-1:SplitW]);
+  // the top chunk carries the sign, the others are unsigned
+  for (genvar chunk = 0; chunk < Chunks; chunk++) begin : gen_chunk
+    localparam int unsigned Low = chunk * ChunkW;
+    if (chunk == Chunks - 1) begin : gen_top
+      always_ff @(posedge clk_i) begin
+        part_q[chunk] <= PartW'(a_i) * PartW'($signed(b_i[WidthB-1:Low]));
+      end
+    end else begin : gen_low
+      always_ff @(posedge clk_i) begin
+        part_q[chunk] <= PartW'(a_i) * $signed({1'b0, b_i[Low+:ChunkW]});
+      end
+    end
   end
 
-  // recombine
   always_ff @(posedge clk_i) begin
-    product_o <= (ProductW'(high_q) <<< SplitW) + ProductW'(low_q);
+    logic signed [ProductW-1:0] sum;
+    sum = '0;
+    for (int chunk = 0; chunk < Chunks; chunk++) begin
+      sum += ProductW'(part_q[chunk]) <<< (chunk * ChunkW);
+    end
+    product_o <= sum;
   end
 
 endmodule

@@ -66,7 +66,7 @@ module cfi_wf_proj
     cfi_wf_mult #(
         .WidthA(SampleW),
         .WidthB(CoefW),
-        .SplitW(CoefW / 2)
+        .ChunkW(CoefW / 3)
     ) u_mult_i (
         .clk_i    (clk_i),
         .a_i      (x_i.i),
@@ -77,7 +77,7 @@ module cfi_wf_proj
     cfi_wf_mult #(
         .WidthA(SampleW),
         .WidthB(CoefW),
-        .SplitW(CoefW / 2)
+        .ChunkW(CoefW / 3)
     ) u_mult_q (
         .clk_i    (clk_i),
         .a_i      (x_i.q),

@@ -42,7 +42,7 @@ module cfi_wf_sub
     cfi_wf_mult #(
         .WidthA(ProjW),
         .WidthB(CoefW),
-        .SplitW(CoefW / 2)
+        .ChunkW(CoefW / 3)
     ) u_mult (
         .clk_i    (clk_i),
         .a_i      (c_i[k]),
