@@ -44,12 +44,13 @@ Ports
 Pipeline
 --------
 
-A skid buffer (cfi_skid) registers ``s_ready_o``. Every accepted sample is registered together with the
-previous sample of the stream, and six 24 x 24 products are formed from the pair in two stages: yi², yq²,
-yi[n]·yi[n-1], yq[n]·yq[n-1], yq[n]·yi[n-1] and yi[n]·yq[n-1]. The next stage adds them into the three
-per-sample terms, with the lag-one terms forced to zero on the ensemble's first sample, and the stage after
-that adds the terms into three 53-bit sums, which restart on the first sample. When the ensemble's last sample
-has been added, the sums enter a four-entry output queue, and a flop stage drives ``m_beat_o``.
+A skid buffer (cfi_skid) registers ``s_ready_o``. Every accepted sample is registered together with the previous
+sample of the stream, and six 24 x 24 products are formed from the pair in two stages, byte products of the
+second factor and then their sum: yi², yq², yi[n]·yi[n-1], yq[n]·yq[n-1], yq[n]·yi[n-1] and yi[n]·yq[n-1]. The
+next stage adds them into the three per-sample terms, with the lag-one terms forced to zero on the ensemble's
+first sample, and the stage after that adds the terms into three 53-bit sums, which restart on the first sample.
+When the ensemble's last sample has been added, the sums enter a four-entry output queue, and a flop stage drives
+``m_beat_o``.
 
 .. list-table:: Stage timing, in cycles after a sample is accepted
    :header-rows: 1

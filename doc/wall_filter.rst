@@ -131,21 +131,21 @@ ring of slots. A slot is normally filled, waits while the projection of its ense
 read by the subtraction pass. The group context (E, order, page) is taken from the context of the group's
 first beat and kept in the writer, so every sample carries its own E, order and page down the pipeline.
 
-The projection pass presents the coefficient address from a register in the cycle after the sample is
-accepted. The ten 16 x 24 products (I and Q for five vectors) take two stages, the lower 12 bits of b_k and the
-upper 12 bits being multiplied in the first and the partial products added in the second. The accumulators
-are 46 bits wide and are seeded with the rounding half 2^12 on the ensemble's first sample, so the rounding
-of c_k needs no adder. When the last sample has been added, c_k is saturated and written to the slot's own
-coefficient register (3 slots x 10 x 28 bits). Vectors above the order are forced to zero there.
+The projection pass presents the coefficient address from a register in the cycle after the sample is accepted.
+The ten 16 x 24 products (I and Q for five vectors) take two stages. The first forms the products of x with the
+three bytes of b_k (the top byte signed, the others unsigned), and the second adds them. The accumulators are 46
+bits wide and are seeded with the rounding half 2^12 on the ensemble's first sample, so the rounding of c_k needs
+no adder. When the last sample has been added, c_k is saturated and written to the slot's own coefficient
+register (3 slots x 10 x 28 bits). Vectors above the order are forced to zero there.
 
-When an ensemble's last sample reaches the coefficient data stage, its descriptor (slot, E, order, page,
-markers, group end) enters an eight-entry ensemble queue. The subtraction sequencer takes the head of the
-queue and issues one sample a cycle, and takes the next descriptor on the same edge as the last sample of
-the current one, so consecutive ensembles leave without a gap. The subtraction pass presents its coefficient
-address and reads the sample from the buffer in the same cycle, loads the slot's coefficients into a working
-register as the ensemble's first sample passes, forms the ten c x 24 products in two stages (28 x 12 and 28 x
-13 partial products, then their sum), adds the products and x[n]·2^31 + 2^25 in a three-level adder tree with
-one level a stage, and saturates y[n] from the upper bits of the sum.
+When an ensemble's last sample reaches the coefficient data stage, its descriptor (slot, E, order, page, markers,
+group end) enters an eight-entry ensemble queue. The subtraction sequencer takes the head of the queue and issues
+one sample a cycle, and takes the next descriptor on the same edge as the last sample of the current one, so
+consecutive ensembles leave without a gap. The subtraction pass presents its coefficient address and reads the
+sample from the buffer in the same cycle, loads the slot's coefficients into a working register as the ensemble's
+first sample passes, forms the ten c x 24 products in two stages (c times each byte of b_k, then their sum), adds
+the products and x[n]·2^31 + 2^25 in a three-level adder tree with one level a stage, and saturates y[n] from the
+upper bits of the sum.
 
 .. list-table:: Stage timing, in cycles after the writer accepts the sample (projection) or the sequencer
    issues it (subtraction)
