@@ -65,7 +65,7 @@ of values below 2^52 cannot reach 2^58, so the sums never wrap. The tap count li
 the product of the axial and lateral counts, because G does not change inside a frame. Ka = 1 and Kl = 1
 pass every input through unchanged with taps = 1.
 
-Because every sum is exact and every input has R0 >= |R1_re| and R0 >= |R1_im|, so does every output.
+Because every sum is exact and every input has ``R0 >= |R1_re|`` and ``R0 >= |R1_im|``, so does every output.
 
 Ports
 -----
