@@ -133,13 +133,17 @@ module cfi_est_phase
   end
 
   // stage 11, ratio rounded to 16 fraction bits, held below one
-  logic [RatioProdW-RatioW-1:0] ratio_full;
+  localparam int unsigned RatioFullW = RatioProdW - RatioW;
+  localparam logic [RatioProdW-1:0] RatioHalf = 1 << (RatioW - 1);
+  localparam logic [RatioFullW-1:0] RatioMax = (1 << RatioW) - 1;
+
+  logic [RatioFullW-1:0] ratio_full;
   logic [RatioW-1:0] s11_ratio_q;
 
-  assign ratio_full = (RatioProdW - RatioW)'((s10_ratio_prod_q + RatioProdW'(1 << (RatioW - 1))) >> RatioW);
+  assign ratio_full = RatioFullW'((s10_ratio_prod_q + RatioHalf) >> RatioW);
 
   always_ff @(posedge clk_i) begin
-    if (ratio_full > (RatioProdW - RatioW)'({RatioW{1'b1}})) begin
+    if (ratio_full > RatioMax) begin
       s11_ratio_q <= '1;
     end else begin
       s11_ratio_q <= RatioW'(ratio_full);
