@@ -384,26 +384,25 @@ module cfi_ctrl
   assign counter_clear[CountAxi] = write && (reg_addr == RegAxiErrors);
 
   for (genvar c = 0; c < NumCounters; c++) begin : gen_counter
-    logic [CounterW-1:0] base;
     logic [CounterW-1:0] count;
+    logic [CounterW-1:0] base;
+    logic [CounterW-1:0] count_d;
 
     assign count = counter_q[c];
-
-    assign base  = counter_clear[c] ? '0 : counter_q[c];
+    assign base = counter_clear[c] ? '0 : count;
+    assign count_d = (counter_event[c] && (base != '1)) ? base + 1'b1 : base;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         counter_q[c] <= '0;
-      end else if (counter_event[c] && (base != '1)) begin
-        counter_q[c] <= base + 1'b1;
       end else begin
-        counter_q[c] <= base;
+        counter_q[c] <= count_d;
       end
     end
 
     `CFI_ASSERT_KNOWN(CounterEventKnown, counter_event[c])
-    `CFI_ASSERT(CounterSaturates, count == '1 && !counter_clear[c] |=> count == '1)
-    `CFI_ASSERT(CounterSteps, !counter_clear[c] |=> count - $past(count) <= CounterW'(1))
+    `CFI_ASSERT(CounterSaturates, count == '1 && !counter_clear[c] |-> count_d == '1)
+    `CFI_ASSERT(CounterSteps, !counter_clear[c] |-> count_d - count <= CounterW'(1))
   end
 
   // apb response
