@@ -155,7 +155,7 @@ module cfi_wall_filter
   // sample waits for the slot to drain, so a slot never holds two finished ensembles.
   assign overwrite_ok = seq_valid_q && !seq_desc_q.token && (seq_desc_q.slot == write_slot_q)
                         && (seq_index_q > write_index_q) && !in_last;
-  assign slot_free = !pending_q[write_slot_q] || overwrite_ok;
+  assign slot_free = !(|(pending_q & (Slots'(1) << write_slot_q))) || overwrite_ok;
 
   assign in_ready = in_valid && !(ctx_full && (in_token || in_group_first)) && (in_token || slot_free);
   assign in_accept = in_valid && in_ready;
@@ -185,6 +185,7 @@ module cfi_wall_filter
 
   // ensemble buffer
   cfi_iq_t buffer_q[Slots][EnsMax];
+  cfi_iq_t buffer_word;
   cfi_iq_t buffer_read_q;
   cfi_iq_t buffer_read_d_q;
 
@@ -195,8 +196,18 @@ module cfi_wall_filter
     if (in_accept && !in_token) begin
       buffer_q[write_slot_q][write_index_q] <= in_beat.iq;
     end
-    buffer_read_q   <= buffer_q[sub_q[0].slot][sub_q[0].index];
+    buffer_read_q   <= buffer_word;
     buffer_read_d_q <= buffer_read_q;
+  end
+
+  // slot select, written out because three slots leave one index value unused
+  always_comb begin
+    buffer_word = buffer_q[0][sub_q[0].index];
+    for (int slot = 1; slot < Slots; slot++) begin
+      if (sub_q[0].slot == BufferSlotW'(slot)) begin
+        buffer_word = buffer_q[slot][sub_q[0].index];
+      end
+    end
   end
 
   cfi_fifo #(
@@ -298,6 +309,8 @@ module cfi_wall_filter
   logic [BasisMax-1:0][ProjW-1:0] c_store_i_q[Slots];
   logic [BasisMax-1:0][ProjW-1:0] c_store_q_q[Slots];
   logic [Slots-1:0] c_ready_q;
+  logic [BasisMax-1:0][ProjW-1:0] c_slot_i;
+  logic [BasisMax-1:0][ProjW-1:0] c_slot_q;
   logic [BasisMax-1:0][ProjW-1:0] c_i_q;
   logic [BasisMax-1:0][ProjW-1:0] c_q_q;
   logic c_load;
@@ -310,8 +323,19 @@ module cfi_wall_filter
       c_store_q_q[proj_done_slot] <= proj_c_q;
     end
     if (c_load) begin
-      c_i_q <= c_store_i_q[sub_q[1].slot];
-      c_q_q <= c_store_q_q[sub_q[1].slot];
+      c_i_q <= c_slot_i;
+      c_q_q <= c_slot_q;
+    end
+  end
+
+  always_comb begin
+    c_slot_i = c_store_i_q[0];
+    c_slot_q = c_store_q_q[0];
+    for (int slot = 1; slot < Slots; slot++) begin
+      if (sub_q[1].slot == BufferSlotW'(slot)) begin
+        c_slot_i = c_store_i_q[slot];
+        c_slot_q = c_store_q_q[slot];
+      end
     end
   end
 
@@ -518,6 +542,7 @@ module cfi_wall_filter
   // buffer, coefficient and queue invariants
   `CFI_ASSERT(FilterPendingDisjoint,
               !(in_accept && !in_token && in_last && pending_q[write_slot_q]))
+  `CFI_ASSERT(FilterSlotRange, write_slot_q < BufferSlotW'(Slots))
   `CFI_ASSERT(FilterCoefReady, c_load |-> c_ready_q[sub_q[1].slot])
   `CFI_ASSERT(FilterCoefNotOverwritten, proj_done |-> !c_ready_q[proj_done_slot])
   `CFI_ASSERT(FilterSequencedPending, seq_issue && !seq_desc_q.token |-> pending_q[seq_desc_q.slot])
