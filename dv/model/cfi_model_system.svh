@@ -11,6 +11,7 @@ class cfi_system_model;
   logic [IrqW-1:0] irq_status;
   logic [IrqW-1:0] irq_enable;
   longint unsigned counters[NumCounters];
+  int counter_slack[NumCounters];
   int coef_image[CoefPages][BasisMax][EnsMax];
 
   // ingest
@@ -24,6 +25,11 @@ class cfi_system_model;
   int sample_q[];
   cfi_model_frame frame;
   int frames_opened;
+  bit page_touched[CoefPages];
+
+  // clock edge of the current events, and the edge on which the legal flag still shows the old shadows
+  longint cycle;
+  longint stale_cycle;
 
   // set by the testbench once every expected write has been seen and every frame reported
   bit drained;
@@ -31,6 +37,8 @@ class cfi_system_model;
   // expectations
   cfi_exp_record_t records[$];
   cfi_exp_burst_t bursts[$];
+  cfi_exp_record_t history[$];
+  bit keep_history;
   int frames_closed;
   int frames_aborted;
   int violations;
@@ -52,10 +60,12 @@ class cfi_system_model;
     regs.reset();
     enable = 0;
     pending = 0;
+    stale_cycle = -1;
     active = CfgReset;
     irq_status = '0;
     irq_enable = '0;
     foreach (counters[i]) counters[i] = 0;
+    foreach (counter_slack[i]) counter_slack[i] = 0;
     frame_open = 0;
     slot = 0;
     in_group = 0;
@@ -64,6 +74,12 @@ class cfi_system_model;
     records.delete();
     bursts.delete();
     drained = 1;
+    foreach (page_touched[p]) page_touched[p] = 0;
+  endfunction
+
+  function void set_drained();
+    drained = 1;
+    foreach (page_touched[p]) page_touched[p] = 0;
   endfunction
 
   function void violation(string text);
@@ -103,8 +119,9 @@ class cfi_system_model;
 
   // framing
   function void open_frame();
-    if (pending) apply_commit();
+    if (pending && cycle > stale_cycle) apply_commit();
     frame = new(active, frames_opened);
+    page_touched[active.page] = 1;
     frames_opened++;
     frame_open = 1;
     slot = 0;
@@ -113,8 +130,11 @@ class cfi_system_model;
 
   function void close_frame(bit aborted);
     int flash_lines;
+    int first;
     frame.aborted = aborted;
+    first = records.size();
     output_stage.close(frame, records, bursts, flash_lines);
+    if (keep_history) for (int i = first; i < records.size(); i++) history.push_back(records[i]);
     repeat (flash_lines) count(CountFlash);
     count(CountFrames);
     raise(IrqDone);
@@ -231,7 +251,7 @@ class cfi_system_model;
     if (enable && int'(active.page) == page) return 1;
     if (enable && pending && int'(regs.cfg().page) == page) return 1;
     if (in_group && int'(frame.cfg.page) == page) return 1;
-    if (drained) return 0;
+    if (drained || !page_touched[page]) return 0;
     return -1;
   endfunction
 
@@ -285,14 +305,18 @@ class cfi_system_model;
     end
     if (cfi_model_regs::is_shadow(offset)) begin
       regs.write(offset, data, strb);
+      stale_cycle = cycle + 1;
       check_pending();
       return 0;
     end
+    // the specification gives no latency from a beat to its counter event, so a clear under traffic
+    // leaves the count open by a few events until the next quiet read
     if (is_counter(offset)) begin
       counters[(offset - RegGroupsAccepted) / 4] = 0;
+      if (!drained) counter_slack[(offset - RegGroupsAccepted) / 4] = 4;
       return 0;
     end
-    if (offset == RegId || offset == RegStatus) return -1;
+    if (offset == RegId || offset == RegStatus) return 0;
     if (coef_decode(offset, page, k, n) > 0) begin
       int in_use;
       bit refused;

@@ -74,8 +74,18 @@ class cfi_env;
     logic [31:0] expected;
     logic [31:0] mask;
     bit expected_slverr;
+    int index;
     expected = model.read_expect(addr, mask, expected_slverr);
     reads_checked++;
+    index = ((addr & ~3) - RegGroupsAccepted) / 4;
+    if (cfi_system_model::is_counter(addr & ~3) && mask != 0 && model.counter_slack[index] > 0 &&
+        data >= expected && data <= expected + model.counter_slack[index]) begin
+      $display("counter %03h read %0d, model %0d, within the slack of a clear under traffic", addr, data,
+               expected);
+      model.counters[index] = data;
+      model.counter_slack[index] = 0;
+      expected = data;
+    end
     if (((data ^ expected) & mask) != 0 || $isunknown(data & mask))
       error($sformatf("apb read %03h: expected %08h (mask %08h), seen %08h", addr, expected, mask, data));
     if (slverr != expected_slverr)
@@ -86,8 +96,10 @@ class cfi_env;
   task monitor();
     forever begin
       bit apb_done;
+      bit clear_first;
       @(posedge clock_vif.clk);
       cycle++;
+      model.cycle = cycle;
       if (clock_vif.rst_n !== 1'b1) begin
         if (axis_vif.tready !== 1'b0) error("TREADY not low in reset");
         if (apb_vif.pready !== 1'b0) error("PREADY not low in reset");
@@ -100,20 +112,27 @@ class cfi_env;
       if ($isunknown(apb_vif.irq_done) || $isunknown(apb_vif.irq_error)) error("interrupt unknown");
       apb_done = apb_vif.psel === 1'b1 && apb_vif.penable === 1'b1 && apb_vif.pready === 1'b1;
       if (apb_done && !apb_vif.pwrite) check_read(apb_vif.paddr, apb_vif.prdata, apb_vif.pslverr);
+
+      // an event on the edge of a clearing write is kept, so clears go first
+      clear_first = apb_done && apb_vif.pwrite &&
+          (cfi_system_model::is_counter(apb_vif.paddr & ~3) || (apb_vif.paddr & ~3) == RegIrqStatus);
+      if (clear_first) apply_write();
       if (axis_vif.tvalid === 1'b1 && axis_vif.tready === 1'b1) begin
         model.beat(axis_vif.tuser, axis_vif.tdata);
         scoreboard.compare();
       end
-      if (apb_done && apb_vif.pwrite) begin
-        int expected;
-        expected = model.apb_write(apb_vif.paddr, apb_vif.pwdata, apb_vif.pstrb, apb_vif.pslverr);
-        if (expected >= 0 && expected != apb_vif.pslverr)
-          error($sformatf("apb write %03h data %08h: PSLVERR %b, expected %0d", apb_vif.paddr,
-                          apb_vif.pwdata, apb_vif.pslverr, expected));
-        scoreboard.compare();
-      end
+      if (apb_done && apb_vif.pwrite && !clear_first) apply_write();
     end
   endtask
+
+  function void apply_write();
+    int expected;
+    expected = model.apb_write(apb_vif.paddr, apb_vif.pwdata, apb_vif.pstrb, apb_vif.pslverr);
+    if (expected >= 0 && expected != apb_vif.pslverr)
+      error($sformatf("apb write %03h data %08h: PSLVERR %b, expected %0d", apb_vif.paddr, apb_vif.pwdata,
+                      apb_vif.pslverr, expected));
+    scoreboard.compare();
+  endfunction
 
   // register access
   task write(int addr, logic [31:0] data, logic [3:0] strb = 4'hF, output bit slverr);
@@ -230,7 +249,7 @@ class cfi_env;
       wait_cycles(16);
     end
     wait_cycles(16);
-    model.drained = 1;
+    model.set_drained();
   endtask
 
   // every register checked against the model, interrupt pins included

@@ -26,6 +26,7 @@ class cfi_axi_memory;
   // knobs
   int aw_ready_percent;
   int w_ready_percent;
+  int b_delay_min;
   int b_delay_max;
   int error_percent;
   bit stall;
@@ -38,6 +39,7 @@ class cfi_axi_memory;
   int outstanding;
   int max_outstanding;
   longint cycle;
+  int cycles_out_of_reset;
   longint bursts_done;
   int errors_sent;
   bit b_active;
@@ -52,6 +54,7 @@ class cfi_axi_memory;
     this.expected_id = expected_id;
     aw_ready_percent = 100;
     w_ready_percent = 100;
+    b_delay_min = 0;
     b_delay_max = 0;
     error_percent = 0;
     stall = 0;
@@ -115,7 +118,7 @@ class cfi_axi_memory;
         cfi_b_t response;
         void'(aw_queue.pop_front());
         beat_in_burst = 0;
-        response.due = cycle + $urandom_range(0, b_delay_max);
+        response.due = cycle + $urandom_range(b_delay_min, b_delay_max);
         response.resp = RespOkay;
         if (error_percent > 0 && $urandom_range(0, 99) < error_percent)
           response.resp = $urandom_range(0, 1) ? RespSlverr : RespDecerr;
@@ -139,11 +142,13 @@ class cfi_axi_memory;
         if (vif.awvalid !== 1'b0 || vif.wvalid !== 1'b0 || vif.bready !== 1'b0)
           error("AWVALID, WVALID or BREADY not low in reset");
         clear();
+        cycles_out_of_reset = 0;
         vif.awready <= 1'b0;
         vif.wready <= 1'b0;
         vif.bvalid <= 1'b0;
         continue;
       end
+      cycles_out_of_reset++;
       sample();
       drive();
     end
@@ -152,7 +157,8 @@ class cfi_axi_memory;
   function void sample();
     if ($isunknown(vif.awvalid) || $isunknown(vif.wvalid) || $isunknown(vif.bready))
       error("X on AWVALID, WVALID or BREADY");
-    if (vif.bready !== 1'b1) error("BREADY low out of reset");
+    // a registered BREADY may rise on the first edge after reset
+    if (vif.bready !== 1'b1 && cycles_out_of_reset > 1) error("BREADY low out of reset");
 
     // address channel
     if (aw_was_stalled) begin

@@ -16,6 +16,27 @@ virtual class cfi_test_base;
     cfi_tb_report::error(text);
   endfunction
 
+  static function int arg(string name, int fallback);
+    int value;
+    if ($value$plusargs({name, "=%d"}, value)) return value;
+    return fallback;
+  endfunction
+
+  static function string cfg_label(cfi_cfg_t cfg);
+    return $sformatf("E=%0d G=%0d B=%0d F=%0d", cfg.ensemble, cfg.gates, cfg.beams, cfg.groups);
+  endfunction
+
+  // waits for the model to reach a beat of a slot of a frame
+  task wait_model(int frame, int slot, int position = 0);
+    forever begin
+      if (env.model.frames_opened > frame + 1) break;
+      if (env.model.frames_opened == frame + 1 && env.model.frame_open &&
+          (env.model.slot > slot || (env.model.slot == slot && env.model.in_group &&
+                                     env.model.position >= position))) break;
+      env.wait_cycles(1);
+    end
+  endtask
+
   function void expect_records(longint minimum);
     if (env.scoreboard.records_matched < minimum)
       error($sformatf("only %0d records matched, at least %0d expected", env.scoreboard.records_matched,

@@ -28,6 +28,22 @@ module tb;
     forever #1.389 clk = ~clk;
   end
 
+  // a falling reset edge before the first clock, so a random start state is reset at once
+  initial begin
+    int start_seed;
+    clock_if.rst_n = 1'b1;
+    #0.2;
+
+    // a random start state shows as known register outputs before reset
+    if ($value$plusargs("random_init=%d", start_seed)) begin
+      if ($isunknown({apb_if.irq_done, apb_if.irq_error}))
+        cfi_tb_report::error("random start state asked for, but the design starts unknown");
+      else $display("random start state %0d", start_seed);
+    end
+    #0.3;
+    clock_if.rst_n = 1'b0;
+  end
+
   cfi_top #(
     .AxiAddrW(40),
     .AxiIdW  (4),
@@ -77,7 +93,6 @@ module tb;
     string name;
     cfi_env env;
     cfi_test_base test;
-    clock_if.rst_n = 1'b0;
     if (!$value$plusargs("test=%s", name)) name = "smoke";
     test = cfi_tests_pkg::create(name);
     if (test == null) begin
@@ -88,6 +103,9 @@ module tb;
     env.test_name = name;
     test.attach(env);
     $display("test %s", name);
+
+    // the start state is looked at before the first reset
+    #1;
     test.run();
   end
 

@@ -1,0 +1,54 @@
+// a group cut short with nothing behind it, ended by clearing ENABLE
+class cfi_test_abort extends cfi_test_base;
+
+  task body();
+    cfi_cfg_t cfg_a;
+    cfi_cfg_t cfg_b;
+    logic [31:0] status;
+    int size;
+    cfg_a = cfi_tb_cfg::fixed(4, 1, 64, 4, 4, 3, 3);
+    cfg_b = cfi_tb_cfg::fixed(4, 0, 32, 4, 2, 1, 2);
+    cfg_b.grid_base = 64'h0040_0000;
+    size = 4 * 64 * 4;
+    env.load_polynomial(0, 4, 1);
+    env.load_polynomial(1, 4, 0);
+    cfg_b.page = 1;
+    env.setup(cfg_a);
+
+    // slot 0 whole, slot 1 stops mid-firing
+    send_group(cfg_a);
+    send_group(cfg_a, GroupCutShort, size / 2 + 37);
+    env.wait_stream_idle();
+    env.wait_cycles(2000);
+    env.read(RegStatus, status);
+    if (!status[StatusFrameBit]) error("frame not open while the cut-short group waits");
+
+    // a commit pending when the abort lands applies at once
+    env.program_cfg(cfg_b);
+    env.commit();
+    env.disable_block();
+    env.wait_drained();
+    if (env.model.frames_aborted != 1) error("the abort did not close the frame");
+    expect_records(4 * 64);
+
+    // restart at slot 0 with the new set
+    env.enable();
+    send_groups(cfg_b, 4);
+    env.wait_drained();
+    expect_records(4 * 64 + 4 * 4 * 32);
+
+    // abort between slots and with no frame open
+    send_group(cfg_b);
+    env.wait_stream_idle();
+    env.wait_cycles(200);
+    env.disable_block();
+    env.wait_drained();
+    env.enable();
+    send_groups(cfg_b, 2);
+    env.wait_drained();
+    env.disable_block();
+    env.wait_drained();
+    if (env.model.frames_aborted != 2) error($sformatf("%0d aborted frames, 2 expected", env.model.frames_aborted));
+  endtask
+
+endclass

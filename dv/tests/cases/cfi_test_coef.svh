@@ -1,0 +1,80 @@
+// coefficient writes against page holds
+class cfi_test_coef extends cfi_test_base;
+
+  task expect_write(int page, bit refused, string label);
+    bit slverr;
+    env.write(env.coef_addr(page, 0, 0), 32'h0012_3456, 4'hF, slverr);
+    if (slverr != refused)
+      error($sformatf("coefficient write to page %0d %s: PSLVERR %b, expected %b", page, label, slverr, refused));
+  endtask
+
+  task wait_input_stalled(int cycles);
+    int quiet;
+    quiet = 0;
+    while (quiet < cycles) begin
+      env.wait_cycles(1);
+      if (env.axis_vif.tvalid === 1'b1 && env.axis_vif.tready === 1'b0) quiet++;
+      else quiet = 0;
+    end
+  endtask
+
+  task body();
+    cfi_cfg_t cfg;
+    cfg = cfi_tb_cfg::fixed(8, 2, 128, 4, 1, 1, 1);
+    env.load_polynomial(1, 8, 2);
+    env.setup(cfg);
+
+    // page 0 active, page 1 free
+    expect_write(0, 1, "active while enabled");
+    expect_write(1, 0, "free while enabled");
+    env.load_polynomial(1, 8, 2);
+
+    // groups held in the corner turn behind a stalled memory
+    env.memory.stall = 1;
+    send_groups(cfg, 4);
+    wait_input_stalled(3000);
+    expect_write(0, 1, "held with ENABLE set");
+    env.disable_block();
+    env.stream.flush();
+    env.wait_cycles(20);
+    expect_write(0, 1, "held with ENABLE clear");
+    env.memory.stall = 0;
+    env.wait_drained();
+    expect_write(0, 0, "free after the drain");
+    env.load_polynomial(0, 8, 2);
+
+    // reload after a dropped group
+    env.enable();
+    send_group(cfg, GroupEarlyFiring, 3);
+    send_group(cfg);
+    env.wait_drained();
+    env.disable_block();
+    env.wait_drained();
+    expect_write(0, 0, "after a dropped group");
+    env.load_polynomial(0, 8, 2);
+
+    // reload after an abort
+    env.enable();
+    send_group(cfg, GroupCutShort, 999);
+    env.wait_stream_idle();
+    env.wait_cycles(100);
+    env.disable_block();
+    env.wait_drained();
+    expect_write(0, 0, "after an abort");
+    env.load_polynomial(0, 8, 2);
+
+    // a new basis on the same page shows in the records
+    begin
+      cfi_basis_t coef;
+      int refused;
+      cfi_basis::random_orthonormal(8, 2, coef);
+      env.load_basis(0, coef, refused);
+      if (refused != 0) error("random basis refused");
+    end
+    env.enable();
+    send_groups(cfg, 2);
+    env.wait_drained();
+    expect_records(5 * 4 * 128);
+  endtask
+
+endclass
