@@ -103,6 +103,8 @@ module tb_wall_filter;
   int cycle;
   int last_progress;
   int free_page_reads;
+  bit count_stalls;
+  int stall_cycles;
   int ready_percent = 100;
   int gap_percent = 0;
   real worst_orthogonality_margin = 1.0e9;
@@ -474,6 +476,48 @@ module tb_wall_filter;
     end
   endtask
 
+  // input stalls at full rate: none at a fixed E, one bounded stall when E drops
+  function automatic descriptor_t rate_group(int ensemble, int order, int page);
+    descriptor_t d;
+    d.token = 1'b0;
+    d.ctx = random_ctx(ensemble, order, GateMin + 8, 2);
+    d.ctx.cfg.page = 1'(page);
+    d.random_basis = 1'b0;
+    d.basis_seed = 0;
+    d.data = DataRandom;
+    return d;
+  endfunction
+
+  task automatic check_rate();
+    int ensembles[$] = '{4, 5, 8, 17, 32};
+    int fixed_stalls;
+    ready_percent = 100;
+    gap_percent = 0;
+    foreach (ensembles[i]) begin
+      descriptor_t first = rate_group(ensembles[i], 0, i % 2);
+      drive_descriptor(first);
+      stall_cycles = 0;
+      count_stalls = 1'b1;
+      repeat (3) drive_descriptor(rate_group(ensembles[i], 0, i % 2));
+      count_stalls = 1'b0;
+      fixed_stalls += stall_cycles;
+      $display("wall filter: E=%0d at full rate, %0d stall cycles", ensembles[i], stall_cycles);
+    end
+    if (fixed_stalls != 0) fail($sformatf("%0d input stall cycles at a fixed E", fixed_stalls));
+
+    // the chapter allows one stall of E_old plus the projection latency of 6 cycles
+    drive_descriptor(rate_group(EnsMax, 0, 0));
+    stall_cycles = 0;
+    count_stalls = 1'b1;
+    drive_descriptor(rate_group(EnsMax, 0, 0));
+    repeat (3) drive_descriptor(rate_group(EnsMin, 0, 0));
+    count_stalls = 1'b0;
+    $display("wall filter: E=%0d to E=%0d at full rate, %0d stall cycles, limit %0d", EnsMax, EnsMin,
+             stall_cycles, EnsMax + 6);
+    if (stall_cycles > EnsMax + 6) fail($sformatf("%0d stall cycles when E drops, limit %0d", stall_cycles,
+                                                  EnsMax + 6));
+  endtask
+
   // monitor
   always @(posedge clk_i) begin
     if (rst_ni) begin
@@ -529,6 +573,7 @@ module tb_wall_filter;
       if (proj_coef_read_o && holds[proj_coef_addr_o[CoefAddrW-1]] == 0) free_page_reads++;
       if (sub_coef_read_o && holds[sub_coef_addr_o[CoefAddrW-1]] == 0) free_page_reads++;
 
+      if (count_stalls && s_valid_i && !s_ready_o) stall_cycles++;
       m_ready_i <= ($urandom_range(99) < ready_percent);
 
       if (expected.size() == 0 && release_pages.size() == 0) last_progress = cycle;
@@ -570,6 +615,7 @@ module tb_wall_filter;
       drive_descriptor(plan[i]);
     end
 
+    check_rate();
     ready_percent = 100;
     while (expected.size() != 0 || release_pages.size() != 0) @(posedge clk_i);
     repeat (50) @(posedge clk_i);
