@@ -70,7 +70,9 @@ module tb_estimator;
   int power_count;
   int variance_worst;
   int variance_count;
-  bit done;
+  bit full_rate;
+  bit count_stalls;
+  int stall_cycles;
 
   function automatic void fail(string message);
     errors++;
@@ -271,7 +273,10 @@ module tb_estimator;
       if (gate == 0) begin
         ctx = random_bits();
         ctx.cfg.ensemble = EnsW'(EnsMin + $urandom_range(EnsMax - EnsMin));
-        case ((line_count / 16) % 4)
+        if (full_rate) begin
+          ready_percent = 100;
+          gap_percent = 0;
+        end else case ((line_count / 16) % 4)
           0: begin ready_percent = 100; gap_percent = 0; end
           1: begin ready_percent = 70; gap_percent = 10; end
           2: begin ready_percent = 100; gap_percent = 40; end
@@ -343,6 +348,7 @@ module tb_estimator;
                                int'(m_beat_o.est.power), int'(m_beat_o.est.variance));
         end
       end
+      if (count_stalls && s_valid_i && !s_ready_o) stall_cycles++;
       m_ready_i <= ($urandom_range(99) < ready_percent);
       if (expected.size() == 0) last_progress = cycle;
       if (cycle - last_progress > WatchdogCycles) begin
@@ -369,6 +375,17 @@ module tb_estimator;
     drive_all();
 
     ready_percent = 100;
+    while (expected.size() != 0) @(posedge clk_i);
+    repeat (30) @(posedge clk_i);
+
+    // one beat a cycle with the output always ready
+    full_rate = 1'b1;
+    build_random(2000);
+    count_stalls = 1'b1;
+    drive_all();
+    count_stalls = 1'b0;
+    $display("estimator: %0d stall cycles over 2,000 beats at full rate", stall_cycles);
+    if (stall_cycles != 0) fail($sformatf("%0d input stall cycles at full rate", stall_cycles));
     while (expected.size() != 0) @(posedge clk_i);
     repeat (30) @(posedge clk_i);
 
