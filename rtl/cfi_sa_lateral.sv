@@ -31,7 +31,7 @@ module cfi_sa_lateral
 
 
   typedef struct packed {
-    logic use_far;
+    logic use_older;
     logic use_enter;
     logic pop;
     logic first_gate;
@@ -42,12 +42,12 @@ module cfi_sa_lateral
   } op_t;
 
   // segment and flush state
-  logic near_valid_q;
-  logic far_valid_q;
-  cfi_sa_line_t near_q;
+  logic newer_valid_q;
+  logic older_valid_q;
+  cfi_sa_line_t newer_line_q;
   logic flush_active_q;
   logic [GateW-1:0] flush_ptr_q;
-  logic flush_far_q;
+  logic flush_older_q;
   cfi_sa_line_t flush_line_q;
   logic [TailCountW-1:0] tail_count_q;
   logic [CreditW-1:0] credit_q;
@@ -114,12 +114,12 @@ module cfi_sa_lateral
   assign address_free = !flush_active_q || (GateW'(head_i.gate) < flush_ptr_q) ||
                         (GateW'(head_i.gate) >= flush_line_q.gates);
 
-  assign write_go = head_data && !near_valid_q && !write_slot && address_free &&
+  assign write_go = head_data && !newer_valid_q && !write_slot && address_free &&
                     !(frame_done && flush_busy);
-  assign line_go = head_data && near_valid_q && !write_slot && !flush_busy && credit_ok;
+  assign line_go = head_data && newer_valid_q && !write_slot && !flush_busy && credit_ok;
   // a token with no line to flush at most queues a frame-close token, so it need not wait for a
   // running flush
-  assign token_go = head_token && (near_valid_q ? !flush_busy : !(head_i.close && tail_full));
+  assign token_go = head_token && (newer_valid_q ? !flush_busy : !(head_i.close && tail_full));
   assign flush_go = flush_active_q && !write_slot && !write_go && credit_ok;
   assign tail_go = !flush_active_q && (tail_count_q != '0) && credit_ok;
   assign tail_push = (token_go && head_i.close) || ((write_go || line_go) && frame_done);
@@ -128,12 +128,12 @@ module cfi_sa_lateral
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      near_valid_q <= 1'b0;
-      far_valid_q <= 1'b0;
-      near_q <= '0;
+      newer_valid_q <= 1'b0;
+      older_valid_q <= 1'b0;
+      newer_line_q <= '0;
       flush_active_q <= 1'b0;
       flush_ptr_q <= '0;
-      flush_far_q <= 1'b0;
+      flush_older_q <= 1'b0;
       flush_line_q <= '0;
       tail_count_q <= '0;
       credit_q <= CreditW'(Credits);
@@ -143,28 +143,28 @@ module cfi_sa_lateral
       // segment bookkeeping at the end of every line
       if ((write_go || line_go) && line_done) begin
         if (head_i.line.frame_end) begin
-          near_valid_q <= 1'b0;
-          far_valid_q <= 1'b0;
+          newer_valid_q <= 1'b0;
+          older_valid_q <= 1'b0;
           flush_active_q <= 1'b1;
           flush_ptr_q <= '0;
-          flush_far_q <= near_valid_q;
+          flush_older_q <= newer_valid_q;
           flush_line_q <= head_i.line;
         end else begin
-          near_valid_q <= 1'b1;
-          far_valid_q <= near_valid_q;
-          near_q <= head_i.line;
+          newer_valid_q <= 1'b1;
+          older_valid_q <= newer_valid_q;
+          newer_line_q  <= head_i.line;
         end
       end
 
       // a slot token closes the segment
       if (token_go) begin
-        near_valid_q <= 1'b0;
-        far_valid_q  <= 1'b0;
-        if (near_valid_q) begin
+        newer_valid_q <= 1'b0;
+        older_valid_q <= 1'b0;
+        if (newer_valid_q) begin
           flush_active_q <= 1'b1;
           flush_ptr_q <= '0;
-          flush_far_q <= far_valid_q;
-          flush_line_q <= near_q;
+          flush_older_q <= older_valid_q;
+          flush_line_q <= newer_line_q;
         end
       end
 
@@ -189,17 +189,17 @@ module cfi_sa_lateral
     op   = '0;
     if (line_go) begin
       kind = OpLine;
-      op.use_far = (near_q.lateral >= LateralW'(2)) && far_valid_q;
-      op.use_enter = (near_q.lateral == LateralW'(3));
-      op.pop = line_done && near_q.group_end && !near_q.frame_end;
+      op.use_older = (newer_line_q.lateral >= LateralW'(2)) && older_valid_q;
+      op.use_enter = (newer_line_q.lateral == LateralW'(3));
+      op.pop = line_done && newer_line_q.group_end && !newer_line_q.frame_end;
       op.first_gate = head_i.first_gate;
       op.last_gate = head_i.last_gate;
       op.gate = head_i.gate;
-      op.line = near_q.line;
+      op.line = newer_line_q.line;
       op.enter = head_i.axial;
     end else if (flush_go) begin
       kind = OpFlush;
-      op.use_far = (flush_line_q.lateral >= LateralW'(2)) && flush_far_q;
+      op.use_older = (flush_line_q.lateral >= LateralW'(2)) && flush_older_q;
       op.pop = flush_last && flush_line_q.group_end && !flush_line_q.frame_end;
       op.first_gate = (flush_ptr_q == '0);
       op.last_gate = flush_last;
@@ -249,8 +249,8 @@ module cfi_sa_lateral
     return {{(SumW - AxSumW) {is_signed && value[AxSumW-1]}}, value};
   endfunction
 
-  logic [AxSumW-1:0] near_part[Components];
-  logic [AxSumW-1:0] far_part[Components];
+  logic [AxSumW-1:0] newer_part[Components];
+  logic [AxSumW-1:0] older_part[Components];
   logic [AxSumW-1:0] enter_part[Components];
   logic [SumLoW-1:0] sum_lo_q[Components];
   logic carry_q[Components];
@@ -258,12 +258,12 @@ module cfi_sa_lateral
   logic [SumHiW-1:0] shift_hi_q[Components];
   logic [SumW-1:0] sum[Components];
 
-  assign near_part[0]  = read_q.newer.r0;
-  assign near_part[1]  = read_q.newer.r1_re;
-  assign near_part[2]  = read_q.newer.r1_im;
-  assign far_part[0]   = read_q.older.r0;
-  assign far_part[1]   = read_q.older.r1_re;
-  assign far_part[2]   = read_q.older.r1_im;
+  assign newer_part[0] = read_q.newer.r0;
+  assign newer_part[1] = read_q.newer.r1_re;
+  assign newer_part[2] = read_q.newer.r1_im;
+  assign older_part[0] = read_q.older.r0;
+  assign older_part[1] = read_q.older.r1_re;
+  assign older_part[2] = read_q.older.r1_im;
   assign enter_part[0] = op3_q.enter.r0;
   assign enter_part[1] = op3_q.enter.r1_re;
   assign enter_part[2] = op3_q.enter.r1_im;
@@ -277,8 +277,8 @@ module cfi_sa_lateral
     logic [SumW-1:0] shift;
     logic [SumLoW:0] low;
 
-    assign a = widen(near_part[c], c != 0);
-    assign b = op3_q.use_far ? widen(far_part[c], c != 0) : '0;
+    assign a = widen(newer_part[c], c != 0);
+    assign b = op3_q.use_older ? widen(older_part[c], c != 0) : '0;
     assign d = op3_q.use_enter ? widen(enter_part[c], c != 0) : '0;
     assign save = a ^ b ^ d;
     assign majority = (a[SumW-2:0] & b[SumW-2:0]) | (a[SumW-2:0] & d[SumW-2:0]) |
@@ -316,7 +316,7 @@ module cfi_sa_lateral
     first4_q <= op3_q.first_gate;
     last4_q <= op3_q.last_gate;
     line4_q <= op3_q.line;
-    taps_q <= TapW'(read_q.newer.taps) * (TapW'(1) + TapW'(op3_q.use_far) + TapW'(op3_q.use_enter));
+    taps_q <= TapW'(read_q.newer.taps) * (TapW'(1) + TapW'(op3_q.use_older) + TapW'(op3_q.use_enter));
   end
 
   assign push_o = (kind4_q != OpNone);
