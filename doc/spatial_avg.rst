@@ -234,6 +234,34 @@ in total at such a commit, with the output port of the block unstalled. The cons
 this unit, the estimator and the post-processing unit. In the example the bound is 2,192 cycles. The stall
 at the block's TREADY is no longer than this.
 
+Storage
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Store
+     - Size
+     - Built from
+   * - Line buffer
+     - 1,024 x 350 bits
+     - ``cfi_sram_1p``, eight ``fakeram7_256x256``
+   * - Input buffer
+     - 2 x 365 bits
+     - ``cfi_skid``, flops
+   * - Axial delay line
+     - 16 x 159 bits
+     - Flops
+   * - Axial result queue
+     - 8 x 216 bits
+     - ``cfi_fifo``, flops
+   * - Output queue
+     - 8 x 199 bits
+     - ``cfi_fifo``, flops
+   * - Context FIFO
+     - 4 x 201 bits
+     - ``cfi_fifo``, flops
+
 Timing
 ------
 
