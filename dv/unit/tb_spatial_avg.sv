@@ -70,6 +70,8 @@ module tb_spatial_avg;
   int frames_done;
   int ready_percent = 100;
   int gap_percent = 0;
+  bit count_stalls;
+  int stall_cycles;
 
   function automatic void fail(string message);
     errors++;
@@ -101,7 +103,7 @@ module tb_spatial_avg;
 
   // frame plan
   function automatic void add_frame(int ensemble, int gates, int beams, int groups, int axial, int lateral,
-                                    int dropped_slot = -1, int abort_slot = -1);
+                                    int dropped_slot = -1, int abort_slot = -1, bit random_drops = 1'b1);
     frame_t f;
     f.ensemble = ensemble;
     f.gates = gates;
@@ -114,7 +116,8 @@ module tb_spatial_avg;
         f.slots.push_back(SlotAbort);
         break;
       end
-      f.slots.push_back(slot == dropped_slot || ($urandom_range(9) == 0 && groups > 1) ? SlotDropped : SlotGroup);
+      f.slots.push_back(slot == dropped_slot || (random_drops && $urandom_range(9) == 0 && groups > 1) ? SlotDropped
+                                                                                                 : SlotGroup);
     end
     frames.push_back(f);
   endfunction
@@ -134,7 +137,7 @@ module tb_spatial_avg;
     end
 
     // long lines, wide groups, one and many groups per frame
-    add_frame(4, GateMax, 1, 1, 15, 3);
+    add_frame(4, GateMax, 1, 1, 15, 3, -1, -1, 1'b0);
     add_frame(4, GateMax, 1, 3, 4, 2);
     add_frame(4, GateMax, 8, 1, 15, 3);
     add_frame(16, GateMin, 16, 1, 3, 3);
@@ -243,7 +246,7 @@ module tb_spatial_avg;
         e.mark.last_gate = (g == f.gates - 1);
         e.line = LineW'(l);
         e.ctx = slot_ctx[l / f.beams];
-        e.check_ctx = (g == 0);
+        e.check_ctx = 1'b1;
         e.sum = sums[l][g];
         expected.push_back(e);
       end
@@ -286,6 +289,37 @@ module tb_spatial_avg;
     end
   endtask
 
+  // input stalls with the output always ready and input at one beat per E cycles
+  task automatic drive_counted(int first, string label, int limit);
+    drive_frame(frames[first], first);
+    stall_cycles = 0;
+    count_stalls = 1'b1;
+    for (int i = first + 1; i < frames.size(); i++) drive_frame(frames[i], i);
+    count_stalls = 1'b0;
+    $display("spatial averaging: %s at full rate, %0d stall cycles, limit %0d", label, stall_cycles, limit);
+    if (stall_cycles > limit) fail($sformatf("%s: %0d input stall cycles, limit %0d", label, stall_cycles, limit));
+  endtask
+
+  task automatic check_rate();
+    int first;
+    ready_percent = 100;
+    gap_percent = 0;
+
+    first = frames.size();
+    repeat (3) add_frame(4, 64, 2, 1, 15, 3, -1, -1, 1'b0);
+    drive_counted(first, "E=4 G=64 B=2 F=1 Ka=15 Kl=3", 0);
+
+    first = frames.size();
+    repeat (2) add_frame(4, 40, 1, 3, 15, 3, -1, -1, 1'b0);
+    drive_counted(first, "E=4 G=40 B=1 F=3 Ka=15 Kl=3", 0);
+
+    // a commit that lowers G may stall once, by the bound of the chapter
+    first = frames.size();
+    add_frame(4, GateMax, 1, 1, 15, 3, -1, -1, 1'b0);
+    repeat (2) add_frame(16, GateMin, 16, 1, 15, 3, -1, -1, 1'b0);
+    drive_counted(first, "E=4 G=1024 B=1 to E=16 G=16 B=16", 2 * GateMax + GateMin + 128);
+  endtask
+
   // monitor
   always @(posedge clk_i) begin
     if (rst_ni) begin
@@ -301,10 +335,12 @@ module tb_spatial_avg;
             fail($sformatf("beat %0d: mark %b, expected %b (line %0d)", beats_out, m_beat_o.mark, e.mark, e.line));
           if (e.mark.token) begin
             frames_done++;
-            // the closing token carries the frame's configuration and its abort flag
-            if (m_beat_o.ctx.cfg !== e.ctx.cfg || m_beat_o.ctx.aborted !== e.ctx.aborted)
+            // the closing token carries the context of the frame's last slot
+            if (m_beat_o.ctx !== e.ctx)
               fail($sformatf("frame %0d: closing token context differs (aborted %b, expected %b)", frames_done,
                              m_beat_o.ctx.aborted, e.ctx.aborted));
+            if (m_beat_o.sum !== '0 || m_beat_o.line !== '0)
+              fail($sformatf("frame %0d: closing token carries sums or a line index", frames_done));
           end else begin
             if (m_beat_o.line !== e.line)
               fail($sformatf("beat %0d: line %0d, expected %0d", beats_out, m_beat_o.line, e.line));
@@ -318,6 +354,7 @@ module tb_spatial_avg;
           end
         end
       end
+      if (count_stalls && s_valid_i && !s_ready_o) stall_cycles++;
       m_ready_i <= ($urandom_range(99) < ready_percent);
       if (expected.size() == 0) last_progress = cycle;
       if (cycle - last_progress > WatchdogCycles) begin
@@ -349,6 +386,7 @@ module tb_spatial_avg;
       drive_frame(frames[i], i);
     end
 
+    check_rate();
     ready_percent = 100;
     while (expected.size() != 0) @(posedge clk_i);
     repeat (50) @(posedge clk_i);
