@@ -96,8 +96,8 @@ The output carries one beat per gate of every line inside the box, lines in incr
 frame, and the line index slot·B + beam in ``m_beat_o.line``. The ctx field holds the context of the line's
 group on every beat of a line. After the frame's last line the unit emits exactly one frame-close token
 (``mark.token`` set, sums and line index 0) with the context of the frame's last slot, so
-``ctx.aborted`` tells whether the frame was aborted. A token stream with no well-formed group still yields
-its frame-close token. Slot tokens that do not end a frame produce no output.
+``ctx.aborted`` tells whether the frame was aborted. A frame whose slots were all dropped still yields its
+frame-close token. Slot tokens that do not end a frame produce no output.
 
 Ka = 0 and Kl = 0 are refused by the configuration check and never reach the unit.
 
@@ -106,8 +106,8 @@ Latency
 
 The lateral stage has one line of latency for every kernel size. The output for line l-1 is produced while
 line l arrives, gate by gate. A line with no line after it in the box (the frame's last line, and the last
-line before a dropped slot) leaves by a flush from the line buffer, which starts once the line has been
-written. The first output of a frame therefore waits for the frame's second line or for its flush. The axial
+line before a dropped slot) leaves by a flush from the line buffer, which starts once the line's last gate
+has been issued to the line buffer. The first output of a frame therefore waits for the frame's second line or for its flush. The axial
 stage adds (Ka-1)/2 gates, rounded down, plus a fixed pipeline of a few cycles.
 
 Design
@@ -119,9 +119,10 @@ stage has to stall its pipeline. The input buffer is a ``cfi_skid``, so ``s_read
 
 Group contexts are kept in a four-entry context FIFO, pushed when a group's first beat or a frame-ending token
 enters the axial stage and popped when the group's last output beat or the frame-close token is loaded into
-the output register. The output register joins the head context to every beat it loads. Only the
-configuration fields that the stages need (Ka, Kl, G, B, last_slot) and a small per-line record (line
-index, last line of the group, last line of the frame, Kl, G) travel through the pipeline.
+the output register. The output register joins the head context to every beat it loads. The axial stage
+keeps the few context fields it needs (Ka, Kl, G, B and the last-slot flag) from the group's first beat, and
+only a small per-line record (line index, last line of the group, last line of the frame, Kl, G) travels
+through the pipeline.
 
 Axial stage
 ~~~~~~~~~~~
