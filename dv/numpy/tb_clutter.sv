@@ -210,6 +210,11 @@ module tb_clutter;
 
     env = new(clock_if, axis_if, apb_if, axi_if, TbAxiId);
     env.test_name = "clutter";
+    // the result must not depend on flow control, so run with gaps and write backpressure
+    env.stream.gap_percent = 10;
+    env.memory.aw_ready_percent = 70;
+    env.memory.w_ready_percent = 70;
+    env.memory.b_delay_max = 20;
     env.start();
     env.reset_dut();
 
