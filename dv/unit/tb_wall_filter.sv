@@ -5,6 +5,7 @@ module tb_wall_filter;
 
   localparam int WatchdogCycles = 20000;
   localparam int MaxCycles = 3_000_000;
+  localparam int FiltMaxValue = (1 << (FiltW - 1)) - 1;
 
   typedef enum int {
     DataRandom,
@@ -18,6 +19,7 @@ module tb_wall_filter;
     bit token;
     cfi_ctx_t ctx;
     bit random_basis;
+    bit raw_basis;
     int basis_seed;
     data_kind_e data;
   } descriptor_t;
@@ -103,6 +105,7 @@ module tb_wall_filter;
   int cycle;
   int last_progress;
   int free_page_reads;
+  int saturated_outputs;
   bit count_stalls;
   int stall_cycles;
   int ready_percent = 100;
@@ -153,8 +156,8 @@ module tb_wall_filter;
   endfunction
 
   function automatic string basis_key(descriptor_t d);
-    return $sformatf("%0d/%0d/%0d/%0d", d.ctx.cfg.ensemble, d.ctx.cfg.order, d.random_basis,
-                     d.random_basis ? d.basis_seed : 0);
+    return $sformatf("%0d/%0d/%0d/%0d/%0d", d.ctx.cfg.ensemble, d.ctx.cfg.order, d.random_basis, d.raw_basis,
+                     d.random_basis || d.raw_basis ? d.basis_seed : 0);
   endfunction
 
   task automatic load_basis(descriptor_t d);
@@ -174,7 +177,14 @@ module tb_wall_filter;
       for (int n = 0; n < EnsMax; n++) begin
         int word;
         // unused entries get garbage, they must never reach the result
-        if (k < count && n < ensemble) begin
+        if (d.raw_basis) begin
+          // any words at all, so both saturations can act
+          case ($urandom_range(3))
+            0: word = (1 << (CoefW - 1)) - 1;
+            1: word = -(1 << (CoefW - 1));
+            default: word = $urandom();
+          endcase
+        end else if (k < count && n < ensemble) begin
           real scaled = basis[k][n] * real'(1 << CoefFrac);
           word = int'(scaled);
           if (word > (1 << (CoefW - 1)) - 1) word = (1 << (CoefW - 1)) - 1;
@@ -278,6 +288,7 @@ module tb_wall_filter;
     int ensemble;
     int order;
     bit clutter_only;
+    bit orthonormal;
     int basis[BasisMax][EnsMax];
     longint ci[BasisMax];
     longint cq[BasisMax];
@@ -350,6 +361,7 @@ module tb_wall_filter;
     d.token = 1'b0;
     d.ctx = random_ctx(ensemble, order, gates, beams);
     d.random_basis = random_basis;
+    d.raw_basis = 1'b0;
     d.basis_seed = $urandom_range(3);
     d.data = data;
     plan.push_back(d);
@@ -362,6 +374,7 @@ module tb_wall_filter;
     d.ctx.dropped = 1'b1;
     d.ctx.aborted = 1'($urandom_range(1));
     d.random_basis = 1'b0;
+    d.raw_basis = 1'b0;
     d.basis_seed = 0;
     d.data = DataRandom;
     plan.push_back(d);
@@ -388,6 +401,13 @@ module tb_wall_filter;
       add_group(ensemble, order, GateMin + $urandom_range(24), 1 + $urandom_range(3), 1'($urandom_range(1)),
                 data_kind_e'($urandom_range(4)));
       repeat ($urandom_range(2)) add_token();
+    end
+    // words that are not an orthonormal basis drive c and y into saturation
+    for (int i = 0; i < 6; i++) begin
+      add_group(i < 3 ? EnsMax : EnsMin + 4 * i, OrderMax, GateMin, 1, 1'b0,
+                i % 2 ? DataExtreme : DataFullScale);
+      plan[$].raw_basis = 1'b1;
+      plan[$].basis_seed = 100 + i;
     end
     add_group(EnsMin, 2, GateMin, 2, 1'b0, DataClutterOnly);
     add_group(EnsMax, 0, GateMin, 2, 1'b0, DataClutterOnly);
@@ -443,7 +463,8 @@ module tb_wall_filter;
           ensemble_check e = new();
           e.ensemble = ensemble;
           e.order = int'(d.ctx.cfg.order);
-          e.clutter_only = d.data == DataClutterOnly && !d.random_basis;
+          e.clutter_only = d.data == DataClutterOnly && !d.random_basis && !d.raw_basis;
+          e.orthonormal = !d.raw_basis;
           for (int k = 0; k <= e.order; k++) begin
             for (int n = 0; n < ensemble; n++) e.basis[k][n] = model.coef[page][k][n];
             e.ci[k] = model.project(ensemble, page, k, xi);
@@ -483,6 +504,7 @@ module tb_wall_filter;
     d.ctx = random_ctx(ensemble, order, GateMin + 8, 2);
     d.ctx.cfg.page = 1'(page);
     d.random_basis = 1'b0;
+    d.raw_basis = 1'b0;
     d.basis_seed = 0;
     d.data = DataRandom;
     return d;
@@ -536,13 +558,16 @@ module tb_wall_filter;
             fail($sformatf("beat %0d: context differs", outputs_checked));
           if (e.mark.token && m_beat_o.y !== '0)
             fail($sformatf("beat %0d: token carries data %h", outputs_checked, m_beat_o.y));
+          if (!e.mark.token && (e.yi == FiltMaxValue || e.yi == -FiltMaxValue - 1)) saturated_outputs++;
           if (!e.mark.token) begin
             checks[0].yi.push_back(int'(m_beat_o.y.i));
             checks[0].yq.push_back(int'(m_beat_o.y.q));
             if (e.mark.last_sample) begin
               automatic ensemble_check c = checks.pop_front();
-              check_orthogonality(c, c.ci, c.yi);
-              check_orthogonality(c, c.cq, c.yq);
+              if (c.orthonormal) begin
+                check_orthogonality(c, c.ci, c.yi);
+                check_orthogonality(c, c.cq, c.yq);
+              end
               if (c.clutter_only) begin
                 check_clutter_residue(c, c.yi);
                 check_clutter_residue(c, c.yq);
@@ -625,6 +650,7 @@ module tb_wall_filter;
     $display("wall filter: %0d ensembles, %0d output beats, %0d releases, %0d cycles", ensembles_checked,
              outputs_checked, released, cycle);
     $display("wall filter: %0d coefficient reads of a page no descriptor held", free_page_reads);
+    $display("wall filter: %0d outputs at the saturation limits", saturated_outputs);
     $display("wall filter: worst orthogonality margin %g LSB, worst clutter residue %g LSB",
              worst_orthogonality_margin, worst_clutter_residue);
     if (errors == 0) $display("TEST PASSED");
