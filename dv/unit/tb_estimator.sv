@@ -378,6 +378,21 @@ module tb_estimator;
     while (expected.size() != 0) @(posedge clk_i);
     repeat (30) @(posedge clk_i);
 
+    // inputs with R0 below |R1|, whose codes the chapter also defines; the unit's own input check is off
+    $assertoff(0, dut);
+    for (int i = 0; i < 2000; i++) begin
+      int width = 1 + $urandom_range(SumW - 2);
+      longint re = random_long() & ((longint'(1) <<< width) - 1);
+      longint im = random_long() & ((longint'(1) <<< width) - 1);
+      if ($urandom_range(1)) re = -re;
+      if ($urandom_range(1)) im = -im;
+      add(i % 4 == 0 ? 0 : random_long() & ((longint'(1) <<< width) - 1), re, im, 1 + $urandom_range(44));
+    end
+    drive_all();
+    while (expected.size() != 0) @(posedge clk_i);
+    repeat (30) @(posedge clk_i);
+    $asserton(0, dut);
+
     // one beat a cycle with the output always ready
     full_rate = 1'b1;
     build_random(2000);
