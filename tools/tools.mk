@@ -4,3 +4,4 @@ SIM_FLAGS ?= --timescale 1ns/1ps
 SYNTH ?= gatesyn
 RUN_TESTS ?= bash tools/run_tests.sh
 ELAB ?= bash tools/elab.sh
+SYNTH_RUN ?= gatesyn tools/synth.tcl
