@@ -25,5 +25,12 @@ elab:
 tables:
 	python3 rtl/gen_est_tables.py > rtl/cfi_est_tables_pkg.sv
 
+synth:
+	mkdir -p build/synth
+	$(SYNTH_RUN) build/synth $$(nproc) > build/synth/synth.log 2>&1 || { tail -20 build/synth/synth.log; exit 1; }
+	cat build/synth/area.rpt
+	head -3 build/synth/timing.rpt
+	grep -c '^Endpoint' build/synth/timing.rpt || true
+
 clean:
 	rm -rf build
