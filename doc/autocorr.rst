@@ -98,3 +98,6 @@ Assertions
      - ``R0 >= |R1_re|`` and ``R0 >= |R1_im|`` on every output beat
    * - AcfPowerMagnitude
      - R0² >= R1_re² + R1_im² on every output beat (simulation only)
+
+Cover points mark a result waiting for a credit (AcfCreditWait), a token leaving the unit (AcfTokenOut) and an
+ensemble with R0 = 0 (AcfZeroPower).

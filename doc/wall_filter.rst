@@ -259,18 +259,25 @@ Assertions
      - Checks
    * - FilterIn_hold, FilterOut_hold
      - valid held with a stable beat until taken, at both streams
-   * - FilterFirstSample, FilterLastSample, FilterTokenAligned
-     - the input markers agree with the sample count of the group's E
+   * - FilterFirstSample, FilterLastSample, FilterTokenAligned, FilterEnsembleLegal
+     - the input markers agree with the sample count of the group's E, and E is legal
    * - FilterPendingDisjoint
      - the writer never completes an ensemble in a pending slot
    * - FilterBufferNoOverwrite, FilterBufferReadWritten
      - every buffered sample is read exactly once before it is overwritten (simulation only)
    * - FilterCoefReady, FilterCoefNotOverwritten
      - c_k of a slot is complete when loaded and is not replaced before it is loaded
-   * - FilterSequencedPending
-     - the sequencer only reads pending slots
-   * - FilterCredit, FilterOutRoom, FilterQueueBound, FilterCtxAvailable
+   * - FilterSequencedPending, FilterSlotRange
+     - the sequencer only reads pending slots, and slot numbers stay below three
+   * - FilterCredit, FilterOutRoom, FilterOutCount, FilterQueueBound, FilterQueueCount, FilterCtxBound,
+       FilterCtxAvailable
      - no queue overflows and a context is present for every output beat
+
+Cover points mark the cases that a test should reach: a write into a slot that is still being read
+(FilterOverwriteDuringRead), the writer waiting for a slot (FilterSlotWait) or a context entry
+(FilterContextWait), the sequencer waiting for a credit (FilterCreditWait), two tokens in a row
+(FilterTokenAfterToken), consecutive ensembles of different length (FilterEnsembleChange) and an ensemble
+taken on the edge that ends the previous one (FilterBackToBack).
 
 Resources
 ---------

@@ -311,6 +311,11 @@ module cfi_autocorr
   `CFI_ASSERT(AcfCtxBound, ctx_count <= $bits(ctx_count)'(CtxDepth))
   `CFI_ASSERT(AcfOutCount, out_count <= $bits(out_count)'(OutDepth))
 
+  // cases worth reaching
+  `CFI_COVER(AcfCreditWait, in_valid && in_result && credit_q == '0)
+  `CFI_COVER(AcfTokenOut, m_valid_o && m_ready_i && m_beat_o.mark.token)
+  `CFI_COVER(AcfZeroPower, m_valid_o && !m_beat_o.mark.token && m_beat_o.acf.r0 == '0)
+
   // lag zero dominates lag one
   `CFI_ASSERT(
       AcfPowerReal,

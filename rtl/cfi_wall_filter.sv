@@ -554,6 +554,17 @@ module cfi_wall_filter
   `CFI_ASSERT(FilterQueueBound, queue_push |-> !queue_full)
   `CFI_ASSERT(FilterQueueCount, queue_count <= $bits(queue_count)'(QueueDepth))
 
+  // cases worth reaching
+  `CFI_COVER(FilterOverwriteDuringRead, in_accept && !in_token && overwrite_ok)
+  `CFI_COVER(FilterSlotWait, in_valid && !in_token && !slot_free)
+  `CFI_COVER(FilterContextWait, in_valid && ctx_full && (in_token || in_group_first))
+  `CFI_COVER(FilterCreditWait, seq_valid_q && credit_q == '0)
+  `CFI_COVER(FilterTokenAfterToken, queue_pop && queue_head.token && seq_desc_q.token && seq_done)
+  `CFI_COVER(
+      FilterEnsembleChange,
+      queue_pop && seq_valid_q && !seq_desc_q.token && !queue_head.token && queue_head.ensemble != seq_desc_q.ensemble)
+  `CFI_COVER(FilterBackToBack, seq_done && queue_pop)
+
 `ifndef SYNTHESIS
   // every sample is read exactly once by the subtraction pass before it is overwritten
   logic [Slots-1:0][EnsMax-1:0] unread_q;
