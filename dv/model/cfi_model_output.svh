@@ -95,9 +95,15 @@ class cfi_model_output;
       variance = new[gates];
       count = 0;
       for (int gate = 0; gate < gates; gate++) begin
+        int gate_phase;
+        int gate_power;
+        int gate_variance;
         est.run(sums[line][gate].r0, sums[line][gate].r1_re, sums[line][gate].r1_im,
-                sums[line][gate].taps, int'(cfg.ensemble), phase[gate], power[gate], variance[gate]);
-        if (power[gate] >= int'(cfg.flash_power)) count++;
+                sums[line][gate].taps, int'(cfg.ensemble), gate_phase, gate_power, gate_variance);
+        phase[gate] = gate_phase;
+        power[gate] = gate_power;
+        variance[gate] = gate_variance;
+        if (gate_power >= int'(cfg.flash_power)) count++;
       end
       flash = cfg.flash_count != 0 && count >= int'(cfg.flash_count);
       if (flash) flash_lines++;

@@ -1,5 +1,3 @@
-`timescale 1ns / 1ps
-
 module tb;
 
   import cfi_pkg::*;
