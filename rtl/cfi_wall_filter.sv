@@ -151,7 +151,7 @@ module cfi_wall_filter
     in_seen.last_gate |= in_beat.mark.last_gate;
   end
 
-  // A slot still being subtracted may take the samples that the sequencer has already issued. Its last
+  // a slot still being subtracted may take the samples that the sequencer has already issued. its last
   // sample waits for the slot to drain, so a slot never holds two finished ensembles.
   assign overwrite_ok = seq_valid_q && !seq_desc_q.token && (seq_desc_q.slot == write_slot_q)
                         && (seq_index_q > write_index_q) && !in_last;
@@ -286,8 +286,8 @@ module cfi_wall_filter
       .c_q_o      (proj_c_q)
   );
 
-  // The sequencer takes an ensemble as soon as its last sample has its coefficients, because the projection
-  // finishes exactly in time for the first subtraction product.
+  // the sequencer takes an ensemble as soon as its last sample has its coefficient data, because the
+  // projection then finishes exactly in time for the first subtraction product.
   assign queue_push = proj_valid_q[CoefStage] && (proj_q[CoefStage].desc.token || proj_q[CoefStage].last);
 
   cfi_fifo #(

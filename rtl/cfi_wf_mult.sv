@@ -1,6 +1,6 @@
 `include "cfi_assert.svh"
 
-// signed product in two stages: chunk products of the second factor, then their sum
+// two-stage signed multiplier
 module cfi_wf_mult #(
     parameter  int unsigned WidthA   = 16,
     parameter  int unsigned WidthB   = 24,

@@ -1,6 +1,6 @@
 `include "cfi_assert.svh"
 
-// projection pass datapath for both components, from the coefficient data stage to c
+// projection pass datapath
 module cfi_wf_proj
   import cfi_pkg::*;
 #(

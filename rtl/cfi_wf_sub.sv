@@ -1,6 +1,6 @@
 `include "cfi_assert.svh"
 
-// subtraction pass datapath of one component, from the coefficient data stage to y
+// subtraction pass datapath, one component
 module cfi_wf_sub
   import cfi_pkg::*;
 (
