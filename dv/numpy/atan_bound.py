@@ -1,6 +1,5 @@
 #!/usr/bin/env python3
-"""Runs the estimator's phase steps over every normalised 16-bit mantissa pair and checks the one-LSB bound
-against double-precision atan for every ratio that the pair can stand for."""
+"""One-LSB arctangent bound of the estimator's phase steps over every normalised 16-bit mantissa pair."""
 
 import argparse
 import math

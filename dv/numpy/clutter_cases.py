@@ -1,6 +1,5 @@
 #!/usr/bin/env python3
-"""Writes the clutter-rejection cases: integer input ensembles, the s1.22 basis and the
-double-precision phase and power of every gate, one file per configuration."""
+"""Clutter-rejection cases for the top-level test, with their double-precision estimates."""
 
 import argparse
 import os

@@ -76,7 +76,7 @@ module tb_clutter;
     .irq_error_o    (apb_if.irq_error)
   );
 
-  // records by byte address, taken from the write channels; W beats may lead their AW
+  // records by byte address from the write channels, where W beats may lead their AW
   logic [31:0] written[longint unsigned];
   longint unsigned burst_addr[$];
   int burst_len[$];

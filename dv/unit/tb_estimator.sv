@@ -378,7 +378,7 @@ module tb_estimator;
     while (expected.size() != 0) @(posedge clk_i);
     repeat (30) @(posedge clk_i);
 
-    // inputs with R0 below |R1|, whose codes the chapter also defines; the unit's own input check is off
+    // inputs with R0 below |R1| have defined codes too, so check them with the unit's input assertion off
     $assertoff(0, dut);
     for (int i = 0; i < 2000; i++) begin
       int width = 1 + $urandom_range(SumW - 2);

@@ -313,7 +313,7 @@ module tb_spatial_avg;
     repeat (2) add_frame(4, 40, 1, 3, 15, 3, -1, -1, 1'b0);
     drive_counted(first, "E=4 G=40 B=1 F=3 Ka=15 Kl=3", 0);
 
-    // a commit that lowers G may stall once, by the bound of the chapter
+    // a commit that lowers G may stall once, within 2 G_old + G_new + 128 cycles
     first = frames.size();
     add_frame(4, GateMax, 1, 1, 15, 3, -1, -1, 1'b0);
     repeat (2) add_frame(16, GateMin, 16, 1, 15, 3, -1, -1, 1'b0);

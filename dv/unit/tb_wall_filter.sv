@@ -527,7 +527,7 @@ module tb_wall_filter;
     end
     if (fixed_stalls != 0) fail($sformatf("%0d input stall cycles at a fixed E", fixed_stalls));
 
-    // the chapter allows one stall of E_old plus the projection latency of 6 cycles
+    // one stall of at most E_old plus the projection latency of 6 cycles is allowed
     drive_descriptor(rate_group(EnsMax, 0, 0));
     stall_cycles = 0;
     count_stalls = 1'b1;
