@@ -233,6 +233,24 @@ module tb_estimator;
     add(2, 1, -1, 2);
   endfunction
 
+  // every 16-bit mantissa once as X and once as the mantissa of R0, so every interpolation input is reached
+  function automatic void build_mantissas();
+    for (int i = 0; i < (1 << 15); i++) begin
+      longint x = longint'((1 << 15) + i);
+      longint y = random_below_long(x + 1);
+      longint r = longint'((1 << 15) + (i * 7919) % (1 << 15));
+      int shift = $urandom_range(SumW - 18);
+      longint re, im;
+      place_octant(x <<< shift, y <<< shift, i % 8, re, im);
+      add(r <<< (shift + 2), re, im, 1 + $urandom_range(44));
+    end
+  endfunction
+
+  function automatic longint random_below_long(longint limit);
+    longint value = random_long() & ((longint'(1) <<< 62) - 1);
+    return value % limit;
+  endfunction
+
   function automatic void build_random(int count);
     for (int i = 0; i < count; i++) begin
       int width = 1 + $urandom_range(SumW - 2);
@@ -370,6 +388,7 @@ module tb_estimator;
 
     build_edges();
     build_sweep();
+    build_mantissas();
     build_random(RandomInputs);
     $display("estimator: %0d inputs", pending.size());
     drive_all();
