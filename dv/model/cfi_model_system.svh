@@ -39,6 +39,8 @@ class cfi_system_model;
   cfi_exp_burst_t bursts[$];
   cfi_exp_record_t history[$];
   bit keep_history;
+  cfi_model_event_t events[$];
+  longint close_cycle;
   int frames_closed;
   int frames_aborted;
   int violations;
@@ -71,6 +73,7 @@ class cfi_system_model;
     in_group = 0;
     position = 0;
     frame = null;
+    close_cycle = -10;
     records.delete();
     bursts.delete();
     drained = 1;
@@ -95,6 +98,17 @@ class cfi_system_model;
     irq_status[bit_index] = 1'b1;
   endfunction
 
+  function void note(cfi_event_e kind, int position = 0, bit zero_gap = 0);
+    cfi_model_event_t event_value;
+    event_value.kind = kind;
+    event_value.position = position;
+    event_value.size = group_size;
+    event_value.slot = slot;
+    event_value.groups = frame == null ? 0 : int'(frame.cfg.groups);
+    event_value.zero_gap = zero_gap;
+    if (events.size() < 4096) events.push_back(event_value);
+  endfunction
+
   function cfi_cfg_t shadow_cfg();
     return regs.cfg();
   endfunction
@@ -111,20 +125,28 @@ class cfi_system_model;
     if (!cfi_cfg_legal(regs.cfg())) begin
       pending = 0;
       raise(IrqConfig);
+      note(EventCommitRefused);
       if (verbose) $display("model: commit refused, %s", cfi_cfg_string(regs.cfg()));
     end else if (!enable) begin
       apply_commit();
+      note(EventCommitIdle);
     end
   endfunction
 
   // framing
   function void open_frame();
-    if (pending && cycle > stale_cycle) apply_commit();
+    bit zero_gap;
+    zero_gap = cycle - close_cycle <= 1;
+    if (pending && cycle > stale_cycle) begin
+      apply_commit();
+      note(EventCommitBoundary, 0, zero_gap);
+    end
     frame = new(active, frames_opened);
     page_touched[active.page] = 1;
     frames_opened++;
     frame_open = 1;
     slot = 0;
+    note(EventFrameOpen, 0, zero_gap);
     if (verbose) $display("model: frame %0d opened, %s", frame.index, cfi_cfg_string(active));
   endfunction
 
@@ -146,6 +168,7 @@ class cfi_system_model;
     if (verbose) $display("model: frame %0d closed%s", frame.index, aborted ? " by abort" : "");
     frame_open = 0;
     slot = 0;
+    close_cycle = cycle;
   endfunction
 
   function void end_slot();
@@ -212,6 +235,7 @@ class cfi_system_model;
       end
     end
     count(CountAccepted);
+    note(EventAccepted, position);
     in_group = 0;
     if (verbose) $display("model: group in slot %0d of frame %0d accepted", slot, frame.index);
     end_slot();
@@ -224,11 +248,16 @@ class cfi_system_model;
       return;
     end
     if (tuser[1]) begin
-      if (in_group) drop_group();
+      if (in_group) begin
+        note(EventCutShort, position);
+        drop_group();
+      end
       start_group(tdata);
     end else if (!in_group) begin
+      note(EventDiscarded);
       count(CountDiscarded);
     end else if (tuser[0] != (position % firing_size == 0)) begin
+      note(tuser[0] ? EventEarlyFiring : EventMissingFiring, position);
       drop_group();
       count(CountDiscarded);
     end else begin
@@ -238,6 +267,7 @@ class cfi_system_model;
 
   function void abort();
     if (!frame_open) return;
+    note(in_group ? EventAbortPartial : EventAbortBetween, position);
     if (in_group) begin
       count(CountDropped);
       raise(IrqDropped);

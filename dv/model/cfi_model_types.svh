@@ -49,3 +49,27 @@ function automatic string cfi_cfg_string(cfi_cfg_t cfg);
                    cfg.ensemble, cfg.order, cfg.page, cfg.gates, cfg.beams, cfg.groups,
                    cfg.kernel_axial, cfg.kernel_lateral, cfg.grid_base, cfg.line_pitch);
 endfunction
+
+typedef enum int {
+  EventAccepted,
+  EventEarlyFiring,
+  EventMissingFiring,
+  EventCutShort,
+  EventDiscarded,
+  EventAbortPartial,
+  EventAbortBetween,
+  EventCommitIdle,
+  EventCommitBoundary,
+  EventCommitRefused,
+  EventFrameOpen
+} cfi_event_e;
+
+// what the model saw, for the testbench's cover points
+typedef struct {
+  cfi_event_e kind;
+  int position;
+  int size;
+  int slot;
+  int groups;
+  bit zero_gap;
+} cfi_model_event_t;

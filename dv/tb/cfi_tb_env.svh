@@ -10,6 +10,7 @@ class cfi_env;
   cfi_apb_driver apb;
   cfi_axi_memory memory;
   cfi_scoreboard scoreboard;
+  cfi_tb_coverage coverage;
 
   string test_name;
   longint cycle;
@@ -26,11 +27,14 @@ class cfi_env;
     this.axi_vif = axi_vif;
     model = new(40);
     scoreboard = new(model);
+    coverage = new();
+    scoreboard.coverage = coverage;
     stream = new(axis_vif);
     apb = new(apb_vif);
     memory = new(axi_vif, axi_id);
     memory.scoreboard = scoreboard;
     memory.model = model;
+    memory.coverage = coverage;
     watchdog_limit = 2000000;
     drain_limit = 400000;
     if ($value$plusargs("watchdog=%d", watchdog_limit)) $display("watchdog at %0d cycles", watchdog_limit);
@@ -122,8 +126,19 @@ class cfi_env;
         scoreboard.compare();
       end
       if (apb_done && apb_vif.pwrite && !clear_first) apply_write();
+      if (apb_done) coverage.sample_access(apb_vif.paddr, apb_vif.pwrite, apb_vif.pslverr);
+      sample_events();
     end
   endtask
+
+  function void sample_events();
+    while (model.events.size() > 0) begin
+      cfi_model_event_t event_value;
+      event_value = model.events.pop_front();
+      if (event_value.kind == EventFrameOpen) coverage.sample_cfg(model.frame.cfg);
+      else coverage.sample_event(event_value);
+    end
+  endfunction
 
   function void apply_write();
     int expected;
@@ -266,6 +281,7 @@ class cfi_env;
   endtask
 
   function void summary();
+    coverage.report();
     $display("summary: %0d beats, %0d records and %0d bursts matched, %0d frames (%0d aborted), %0d reads checked, max outstanding %0d",
              stream.accepted, scoreboard.records_matched, scoreboard.bursts_matched, model.frames_closed,
              model.frames_aborted, reads_checked, memory.max_outstanding);

@@ -21,6 +21,7 @@ class cfi_axi_memory;
   virtual cfi_axi_if vif;
   cfi_scoreboard scoreboard;
   cfi_system_model model;
+  cfi_tb_coverage coverage;
   logic [3:0] expected_id;
 
   // knobs
@@ -179,6 +180,7 @@ class cfi_axi_memory;
         if (outstanding > max_outstanding) max_outstanding = outstanding;
         if (outstanding > AxiMaxOutstanding) error($sformatf("%0d bursts outstanding", outstanding));
         scoreboard.observe_burst(aw.addr, aw.len);
+        if (coverage != null) coverage.sample_burst(aw.addr, aw.len, outstanding);
       end else begin
         aw_was_stalled = 1;
         aw_held = aw;
@@ -202,6 +204,7 @@ class cfi_axi_memory;
       if (vif.wready === 1'b1) begin
         w_queue.push_back(w);
         w_in_burst = !w.last;
+        if (coverage != null) coverage.sample_beat(w.strb);
       end else begin
         w_was_stalled = 1;
         w_held = w;
@@ -214,6 +217,7 @@ class cfi_axi_memory;
       response = b_queue.pop_front();
       outstanding--;
       if (model != null) model.b_response(response.resp);
+      if (coverage != null) coverage.sample_response(response.resp);
       if (response.resp != RespOkay) errors_sent++;
       b_active = 0;
     end

@@ -7,6 +7,7 @@ package cfi_tb_pkg;
 
   `include "cfi_tb_util.svh"
   `include "cfi_tb_cfg.svh"
+  `include "cfi_tb_coverage.svh"
   `include "cfi_tb_stream.svh"
   `include "cfi_tb_apb.svh"
   `include "cfi_tb_scoreboard.svh"

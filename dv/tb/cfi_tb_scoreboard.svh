@@ -11,6 +11,7 @@ typedef struct {
 class cfi_scoreboard;
 
   cfi_system_model model;
+  cfi_tb_coverage coverage;
   cfi_obs_record_t records[$];
   cfi_obs_burst_t bursts[$];
   longint records_matched;
@@ -60,7 +61,10 @@ class cfi_scoreboard;
         mismatch($sformatf("frame %0d line %0d gate %0d: expected %0h %s, seen %0h %s", expected.frame,
                            expected.line, expected.gate, expected.addr, fields(expected.data), seen.addr,
                            fields(seen.data)));
-      else records_matched++;
+      else begin
+        records_matched++;
+        if (coverage != null) coverage.sample_record(seen.data);
+      end
     end
     while (bursts.size() > 0 && model.bursts.size() > 0) begin
       cfi_obs_burst_t seen;
