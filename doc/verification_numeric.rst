@@ -72,8 +72,9 @@ watchdog of cycles without output.
      - Every normalised pair of 9-bit components (X from 256 to 511, Y from 0 to X, 98,432 pairs) in the eight
        octants in turn with a random exponent, edge values (axes, diagonals, the negative real axis,
        R0 = |R1|, R0 = 0, the smallest nonzero R1, the most negative components), every 16-bit mantissa once
-       as X and once as the mantissa of R0 (so every reciprocal and logarithm interpolation input is reached,
-       which the 9-bit sweep does not do), and 60,000 random R1 of
+       as X and once as the mantissa of R0, and X = 65,535 with every Y up to X, which gives every ratio q but
+       one (so every reciprocal, logarithm, arctangent and square-root interpolation input is reached, which
+       the 9-bit sweep does not do), and 60,000 random R1 of
        random width up to 59 bits. R0 is at least |R1| in exact arithmetic. Lines of 64 beats, each with a
        random E, and a token after some lines. Then 2,000 inputs with R0 below |R1| (R0 = 0 in a quarter of
        them), whose codes the chapter also defines, with the unit's assertions switched off for that phase
@@ -127,15 +128,15 @@ All figures below were measured with ``make test`` on the named tests, seed 1.
      - Test
    * - Phase against atan2
      - within 1 LSB for every nonzero R1
-     - worst 1 LSB over 194,909 inputs
+     - worst 1 LSB over 260,485 inputs
      - ``unit_estimator``
    * - Power code against closed form
      - within 1 code
-     - worst 1 code over 194,572 inputs
+     - worst 1 code over 260,133 inputs
      - ``unit_estimator``
    * - Variance code against closed form
      - within 1 code
-     - worst 1 code over 193,352 inputs
+     - worst 1 code over 258,919 inputs
      - ``unit_estimator``
    * - Orthogonality of y to the basis
      - within the chapter's bound

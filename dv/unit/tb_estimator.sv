@@ -246,6 +246,16 @@ module tb_estimator;
     end
   endfunction
 
+  // X = 65535 has a reciprocal of 2^16 + 1, so Y from 0 to X gives every ratio q but 32,768
+  function automatic void build_ratios();
+    for (int y = 0; y < (1 << 16); y++) begin
+      int shift = $urandom_range(SumW - 18);
+      longint re, im;
+      place_octant(longint'(65535) <<< shift, longint'(y) <<< shift, y % 8, re, im);
+      add_legal(re, im, $urandom_range(shift));
+    end
+  endfunction
+
   function automatic longint random_below_long(longint limit);
     longint value = random_long() & ((longint'(1) <<< 62) - 1);
     return value % limit;
@@ -389,6 +399,7 @@ module tb_estimator;
     build_edges();
     build_sweep();
     build_mantissas();
+    build_ratios();
     build_random(RandomInputs);
     $display("estimator: %0d inputs", pending.size());
     drive_all();
