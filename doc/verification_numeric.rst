@@ -51,10 +51,9 @@ watchdog of cycles without output.
    * - ``unit_wall_filter``
      - One group at every legal pair of E and order (E = order + 2 included) with a basis orthonormalised from
        polynomials, groups with random orthonormal bases, groups with arbitrary words that drive c and y into
-       saturation, random, full-scale, extreme and clutter data,
-       tokens between groups, E, order and page changing from group to group. The testbench holds the
-       coefficient store with two read ports of two cycles, rewrites a page as soon as no group holds it
-       and fills unused entries with random words.
+       saturation, random, full-scale, extreme and clutter data, tokens between groups, and E, order and page
+       changing from group to group. The testbench holds the coefficient store with two read ports of two
+       cycles, rewrites a page as soon as no group holds it and fills unused entries with random words.
      - y bit for bit, markers, context on group first beats and tokens, zero data on tokens. The
        orthogonality bound of the chapter (first form, Gram term from the stored words) on every ensemble and
        component. On clutter that lies in the basis span, the residue bound from the two roundings and the
@@ -72,10 +71,10 @@ watchdog of cycles without output.
      - Every normalised pair of 9-bit components (X from 256 to 511, Y from 0 to X, 98,432 pairs) in the eight
        octants in turn with a random exponent, edge values (axes, diagonals, the negative real axis,
        R0 = |R1|, R0 = 0, the smallest nonzero R1, the most negative components), every 16-bit mantissa once
-       as X and once as the mantissa of R0, and X = 65,535 with every Y up to X, which gives every ratio q but
-       one (so every reciprocal, logarithm, arctangent and square-root interpolation input is reached, which
-       the 9-bit sweep does not do), and 60,000 random R1 of
-       random width up to 59 bits. R0 is at least |R1| in exact arithmetic. Lines of 64 beats, each with a
+       as X and once as the mantissa of R0, X = 65,535 with every Y up to X (every ratio q but one), and
+       60,000 random R1 of random width up to 59 bits. Every reciprocal, logarithm, arctangent and square-root
+       interpolation input is reached, which the 9-bit sweep alone does not do. R0 is at least |R1| in exact
+       arithmetic. Lines of 64 beats, each with a
        random E, and a token after some lines. Then 2,000 inputs with R0 below |R1| (R0 = 0 in a quarter of
        them), whose codes the chapter also defines, with the unit's assertions switched off for that phase
        only, because its input check rejects them.
@@ -109,8 +108,7 @@ Check
 
 ``tb_clutter`` programs the configuration through the APB port, loads the basis, sends the groups through
 ``cfi_top`` with input gaps and write-channel backpressure, and takes the records from the AXI write
-channels. The system scoreboard also checks every
-record against the bit-exact model. A gate is within when its phase is within 2 LSB (modulo 4,096) of the
+channels. The system scoreboard also checks every record against the bit-exact model. A gate is within when its phase is within 2 LSB (modulo 4,096) of the
 NumPy phase and its power is within 0.5 dB, taking the code as 16·log2(P) + 160. Every miss is printed. The
 target is 99% of gates for each case.
 
@@ -210,7 +208,8 @@ tone in the passband, and the full-band case is kept as a known failure.
 Arctangent over every mantissa pair
 -----------------------------------
 
-The estimator testbench covers the phase path exhaustively at nine bits only. ``dv/numpy/atan_bound.py``
+The estimator testbench runs the RTL over every 9-bit component pair and reaches every interpolation input,
+but not every 16-bit mantissa pair. ``dv/numpy/atan_bound.py``
 runs the phase steps of the Estimator chapter over every normalised 16-bit mantissa pair (1,610,629,120
 pairs) and checks the rounded angle against the rounded double-precision atan of every ratio that the pair
 can stand for once the low bits of X and Y have been dropped. The worst error was 1 LSB, and the worst error
