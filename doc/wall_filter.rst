@@ -276,8 +276,9 @@ Assertions
 Cover points mark the cases that a test should reach: a write into a slot that is still being read
 (FilterOverwriteDuringRead), the writer waiting for a slot (FilterSlotWait) or a context entry
 (FilterContextWait), the sequencer waiting for a credit (FilterCreditWait), two tokens in a row
-(FilterTokenAfterToken), consecutive ensembles of different length (FilterEnsembleChange) and an ensemble
-taken on the edge that ends the previous one (FilterBackToBack).
+(FilterTokenAfterToken), consecutive ensembles of different length (FilterEnsembleChange) an ensemble
+taken on the edge that ends the previous one (FilterBackToBack) and both coefficient ports reading in one cycle
+(FilterBothPassesRead).
 
 Resources
 ---------

@@ -564,6 +564,7 @@ module cfi_wall_filter
       FilterEnsembleChange,
       queue_pop && seq_valid_q && !seq_desc_q.token && !queue_head.token && queue_head.ensemble != seq_desc_q.ensemble)
   `CFI_COVER(FilterBackToBack, seq_done && queue_pop)
+  `CFI_COVER(FilterBothPassesRead, proj_coef_read_o && sub_coef_read_o)
 
 `ifndef SYNTHESIS
   // every sample is read exactly once by the subtraction pass before it is overwritten
