@@ -70,11 +70,11 @@ class cfi_test_commit_stall extends cfi_test_base;
     env.commit();
     env.wait_stream_idle();
 
-    // allowed stall, from the interface specification's throughput table
     bound = 0;
     if (size_b < size_a) bound += size_a - size_b;
-    if (cfg_b.ensemble < cfg_a.ensemble) bound += longint'(cfg_a.ensemble) + arg("projection_latency", 16);
-    if (cfg_b.gates < cfg_a.gates) bound += arg("flush_bound", 0);
+    // allowed stall, from the throughput tables of the interface, wall filter and spatial averaging chapters
+    if (cfg_b.ensemble < cfg_a.ensemble) bound += longint'(cfg_a.ensemble) + 6;
+    if (cfg_b.gates < cfg_a.gates) bound += 2 * longint'(cfg_a.gates) + longint'(cfg_b.gates) + 128;
     check_stalls($sformatf("%s to %s Kl %0d to %0d", cfg_label(cfg_a), cfg_label(cfg_b), cfg_a.kernel_lateral,
                            cfg_b.kernel_lateral), bound);
     env.wait_drained();

@@ -1,0 +1,198 @@
+System verification
+===================
+
+The top-level testbench drives ``cfi_top`` through its three ports and checks everything it writes against a
+transaction-level reference model. The model and the tests were written from the interface specification, the
+microarchitecture chapters, the shared package and the ports of the top module, without the RTL bodies. Where
+the two disagree, the specification decides which one is fixed.
+
+Testbench
+---------
+
+The testbench is built from plain classes joined by mailboxes and direct calls. There is no UVM. Every test
+runs the same environment and differs only in the stimulus it queues and the knobs it sets.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Component
+     - Job
+   * - Configuration class
+     - Draws a legal configuration over the full range (E 4 to 32, order 0 to 4 with E ≥ order + 2, G 16 to
+       1,024, B 1 to 16, E·G·B ≤ 32,768, every Ka and Kl, F, thresholds, flash settings, base and pitch). Size
+       knobs cap E·G·B and F so that a test stays short.
+   * - Basis
+     - Orthonormal polynomial bases by modified Gram-Schmidt in real arithmetic, rounded to s1.22, and random
+       orthonormal bases from random vectors by the same procedure.
+   * - Stream source
+     - Builds groups in the beamformer's order with one framing fault where asked (early or missing firing
+       start at any beat, cut short at any beat, stray beats), with data that is random, small, zero, full
+       scale, alternating in sign, or polynomial clutter with a tone and noise.
+   * - Stream driver
+     - Drives the AXI4-Stream port with optional random gaps and counts the cycles in which TVALID is high and
+       TREADY low after the first accepted beat.
+   * - APB driver
+     - Zero-wait APB4 transfers with random PPROT, using the register offsets of the shared package.
+   * - Memory model
+     - AXI4 write slave with random AWREADY and WREADY, random or fixed B delays, a full hold, and SLVERR or
+       DECERR injection. It checks the AW fields, 16-byte alignment, burst length, 4 KB crossings, WLAST,
+       split records in WSTRB, payload stability under stall, WVALID inside a burst, the limit of eight
+       outstanding bursts and the reset values, and pairs W beats with their AW even when the data leads.
+   * - Monitor
+     - Feeds the model with every accepted beat and every completed APB access in clock order, and checks
+       every APB read against the model.
+   * - Scoreboard
+     - Compares every record (address and value) and every burst (address and length) with the model, in
+       order, and reports what is left over at the end.
+   * - Watchdog
+     - Fails the test after a cycle limit (``+watchdog=N``, default 2,000,000) and when a drain makes no
+       progress.
+
+A test ends by waiting for the block to drain, reading every status register and counter against the model,
+checking both interrupt outputs, and printing ``TEST PASSED`` or ``TEST FAILED``. Any mismatch, assertion or
+watchdog expiry fails it.
+
+Reference model
+---------------
+
+The system model holds the register file, the shadow and active sets, the commit rules, the framing check,
+slots and frames, the counters and the interrupt status. When a group completes, it cuts the group into
+ensembles in the corner-turn order (beam outer, gate middle, firing inner) and runs the wall filter and
+autocorrelation models on each. When a frame closes, it runs the spatial averaging model over the frame's
+lines, with dropped and missing slots outside the box, then the estimator model, the thresholds and the flash
+rule, and appends the frame's records and bursts to the expected lists. The numeric stage classes are shared
+with the unit testbenches (see the numeric verification chapter).
+
+Events of one clock edge are applied in this order, which follows the specification's table of requests
+meeting in one cycle:
+
+#. APB reads, which return the state before the edge.
+#. Writes that clear a counter or an interrupt status bit, so an event on the same edge is kept.
+#. The accepted stream beat.
+#. Every other APB write, so a shadow write lands after a commit that applies on the same edge and a beat on
+   the edge that clears ENABLE still belongs to the aborted frame.
+
+The specification leaves three things open at the transaction level, and the model says so rather than guess:
+
+* The latency from a port event to its counter or status bit. Status bits that follow traffic and every
+  counter are compared only once the block has drained. A counter cleared under traffic may then read up to
+  four more than the model, and the model takes the read value.
+* Whether a page is still held by a group in flight. A coefficient write is checked against the model when
+  the page is in use by ENABLE and the active or pending set, or when it is free because the block has drained
+  or no group has captured it. Otherwise the model follows PSLVERR, and the directed test asserts the outcome
+  it has arranged.
+* The exact cycle of frame done. DONE, ABORTED and FRAMES_DONE are compared after the drain.
+
+Tests
+-----
+
+Every test runs from a fixed seed with assertions on. ``make test TESTS=top_`` runs them all.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - ``top_smoke``
+     - E = 8, order 1, G = 64, B = 2, F = 2, two frames, every record.
+   * - ``top_throughput_*``
+     - No TREADY stall after the first beat at E=16 G=512 B=4, E=32 G=1024 B=1, E=4 G=1024 B=8, E=4 G=16 B=1
+       with one group per frame, and three random legal sets. Prints ``throughput: <config> stalls=<n>``.
+   * - ``top_malformed_first``, ``_last``, ``_handover``, ``_last_slot``
+     - Early and missing firing starts and cut-short groups at the first beats, at the last beat, right after
+       a bank handover and in the last slot with the next frame directly behind. Stray beats are discarded.
+       Records of the good slots, counters and DROPPED.
+   * - ``top_commit_boundary_f1``, ``_f2``, ``_f1_cut``, ``_f2_cut``
+     - A commit pending at a zero-length frame boundary (back-to-back groups, and a last slot cut short by the
+       next frame's group start) changes G and B at the same group size, and a second commit changes them back.
+       Every record of the four frames.
+   * - ``top_commit_lower_e``
+     - E = 32, G = 1,024, B = 1 to E = 4, G = 1,024, B = 8 under full input. Stall at most E_old + 6.
+   * - ``top_commit_keep_e``
+     - A commit that keeps E and raises G. No stall.
+   * - ``top_commit_kl_3_1``, ``_3_2``, ``_1_3``
+     - E = 4, G = 1,024, B = 8, Ka = 15, Kl changed at a commit under full input. No stall, every record.
+   * - ``top_commit_shrink_g``
+     - G 1,024 to 16 with E 4 to 16 and B 1 to 16. Stall at most 2·G_old + G_new + 128, every record.
+   * - ``top_reconfig_drain``
+     - A commit written while the previous frame still drains through a slow memory. Old groups keep their
+       set, the next frame takes the new one.
+   * - ``top_abort``
+     - A group cut short mid-firing with nothing behind it, STATUS shows the frame open, a pending commit, then
+       ENABLE cleared. The accepted lines are written, DONE and ABORTED set, the next frame starts at slot 0
+       with the new set. Also an abort between slots and with no frame open.
+   * - ``top_coef``
+     - Coefficient writes refused with PSLVERR for the active page and for a page held by groups waiting in
+       the corner turn behind a held memory, with ENABLE set and clear. Accepted once free, after a dropped
+       group and after an abort. A new random basis shows in the records.
+   * - ``top_e_order2``
+     - E = order + 2 for orders 2, 3 and 4, and E = 32 at orders 0 and 4 with full-scale data.
+   * - ``top_negative_axis``
+     - Alternating real ensembles, R1 on the negative real axis, phase -2048, with and without averaging.
+   * - ``top_all_zero``
+     - All-zero ensembles give phase, power and variance 0.
+   * - ``top_thresholds``
+     - Replayed data with power, variance, velocity limit and tissue power set equal to values of chosen
+       gates and one step off, and the flash gate count at count - 1, count, count + 1 and 0.
+   * - ``top_gates_17_19``
+     - G = 17, 18 and 19, partial WSTRB on each line's last beat.
+   * - ``top_split_4k``
+     - Lines longer than 4 KB and lines starting 48 bytes before a 4 KB boundary, near the top of the 40-bit
+       address space.
+   * - ``top_outstanding``
+     - B responses held for 1,200 cycles. Eight bursts outstanding and never nine.
+   * - ``top_backpressure``
+     - Random AWREADY and WREADY, slow B responses and a 15,000-cycle hold that must reach TREADY. No record
+       lost.
+   * - ``top_axi_errors``
+     - SLVERR and DECERR on 30% of bursts. AXI_ERRORS and the AXI bit, records unchanged.
+   * - ``top_registers``
+     - Every register's reset value and read-back with byte strobes, unmapped addresses and the unused vectors
+       of the coefficient window, thirteen illegal commits, the largest legal set, a sweep of the edge on which
+       a dropped group meets the W1C of DROPPED and the clear of GROUPS_DROPPED (both must keep the event from
+       the same offset on), and a counter cleared under traffic.
+   * - ``top_reset``
+     - Reset in mid-frame with bursts outstanding, during a held memory, and in the first cycles of a frame,
+       each followed by an APB read and an offered group start in the first cycle after reset. The coefficient
+       store keeps its contents through reset.
+   * - ``top_random_*``
+     - Random rounds of configuration, basis, malformed and good groups, stream gaps, memory delays and errors,
+       with commits pending under traffic, commits while disabled and aborts.
+   * - ``*_random_init``
+     - The smoke, reset and random tests from a random start state of the design (``+random_init=N``). The
+       testbench fails such a run when the design starts unknown.
+
+Cover points
+------------
+
+The testbench samples these cover groups and prints their totals at the end of each test. The coverage run
+reads them from the coverage database.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Points
+   * - Configuration (each frame)
+     - E (4, 5 to 8, 9 to 16, 17 to 31, 32), order 0 to 4 crossed with E, E = order + 2, G (16, 17 to 19, 20 to
+       255, 256 to 1,023, 1,024), B (1, 2 to 8, 9 to 15, 16), F (1, 2 to 3, more), Ka (1, even, odd, 15), Kl 1
+       to 3, page.
+   * - Framing
+     - Accepted, early, missing, cut short, discarded, abort with a partial group, abort between slots, commit
+       while disabled, at a frame boundary and refused. Faults crossed with place in the group (first beats,
+       middle, last beat) and slot (first, middle, last). Commits at a boundary crossed with a zero-length gap.
+   * - Records
+     - Flow and flash flags, phase -2048 and 0, power 0 and 1,023, variance 0 and 255.
+   * - Write port
+     - Burst of 1, 2 to 15 and 16 beats, burst ending on a 4 KB boundary, partial WSTRB, every BRESP,
+       outstanding count up to eight.
+   * - Register port
+     - Control, shadow, counter, coefficient and unmapped regions, read and write, PSLVERR.
+
+Not covered
+-----------
+
+* Counter saturation at 0xFFFFFFFF cannot be reached from the ports in a simulation of useful length, and the
+  testbench does not force internal state, so saturation is not tested.
+* The same-edge rule for a counter or status event and its clearing write is checked only as consistency
+  between DROPPED and GROUPS_DROPPED, because the latency from the port to the event is not specified.
