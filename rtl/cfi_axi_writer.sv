@@ -401,14 +401,22 @@ module cfi_axi_writer
   // input framing
   logic in_line_q;
   logic [GateW-1:0] in_gate_q;
+  logic [GateW-1:0] in_gates_q;
+  logic [GateW-1:0] in_gate_next;
+
+  assign in_gate_next = in_beat.mark.first_gate ? GateW'(1) : in_gate_q + 1'b1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      in_line_q <= 1'b0;
-      in_gate_q <= '0;
+      in_line_q  <= 1'b0;
+      in_gate_q  <= '0;
+      in_gates_q <= '0;
     end else if (in_take && !in_beat.mark.token) begin
       in_line_q <= !in_beat.mark.last_gate;
-      in_gate_q <= in_beat.mark.first_gate ? GateW'(1) : in_gate_q + 1'b1;
+      in_gate_q <= in_gate_next;
+      if (in_beat.mark.first_gate) begin
+        in_gates_q <= in_beat.gates;
+      end
     end
   end
 
@@ -416,6 +424,9 @@ module cfi_axi_writer
   `CFI_ASSERT(InGateInsideLine,
               in_take && !in_beat.mark.first_gate && !in_beat.mark.token |-> in_line_q)
   `CFI_ASSERT(InTokenBetweenLines, in_take && in_beat.mark.token |-> !in_line_q)
+  `CFI_ASSERT(
+      InLineLength,
+      in_take && in_beat.mark.last_gate && !in_beat.mark.token |-> in_gate_next == (in_beat.mark.first_gate ? in_beat.gates : in_gates_q))
 
   // buffers
   `CFI_ASSERT(BufNoOverflow, commit |-> buf_count_q < BufCountW'(BufDepth) || w_load)
