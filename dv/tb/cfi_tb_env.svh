@@ -226,6 +226,12 @@ class cfi_env;
     enable();
   endtask
 
+  // closes an open frame once the queued stimulus has gone in
+  task disable_block_when_idle();
+    wait_stream_idle();
+    disable_block();
+  endtask
+
   task send(cfi_tb_group group);
     stream.send(group);
   endtask
@@ -243,8 +249,8 @@ class cfi_env;
   task wait_drained();
     longint start;
     logic [31:0] frames;
-    start = cycle;
     wait_stream_idle();
+    start = cycle;
     while (!(scoreboard.settled() && memory.idle())) begin
       @(posedge clock_vif.clk);
       if (cycle - start > drain_limit) begin

@@ -1,11 +1,38 @@
 // a group cut short with nothing behind it, ended by clearing ENABLE
 class cfi_test_abort extends cfi_test_base;
 
+  // an abort of a partial group, then a commit that lowers E while disabled
+  task abort_lower_e();
+    cfi_cfg_t cfg_a;
+    cfi_cfg_t cfg_b;
+    cfg_a = cfi_tb_cfg::fixed(arg("ens_a", 7), arg("order_a", 3), 64, 2, 2, 3, 2);
+    cfg_b = cfi_tb_cfg::fixed(arg("ens_b", 6), arg("order_b", 4), 64, 2, 1, 3, 2, 1);
+    cfg_b.grid_base = 64'h0080_0000;
+    env.load_polynomial(1, int'(cfg_b.ensemble), int'(cfg_b.order));
+    env.setup(cfg_a);
+    send_group(cfg_a, GroupCutShort, arg("cut", 300));
+    env.wait_stream_idle();
+    env.wait_cycles(100);
+    env.disable_block();
+    env.wait_drained();
+    env.program_cfg(cfg_b);
+    env.commit();
+    env.enable();
+    send_groups(cfg_b, 2);
+    env.disable_block_when_idle();
+    env.wait_drained();
+    expect_records(2 * 2 * 64);
+  endtask
+
   task body();
     cfi_cfg_t cfg_a;
     cfi_cfg_t cfg_b;
     logic [31:0] status;
     int size;
+    if ($test$plusargs("lower_e")) begin
+      abort_lower_e();
+      return;
+    end
     cfg_a = cfi_tb_cfg::fixed(4, 1, 64, 4, 4, 3, 3);
     cfg_b = cfi_tb_cfg::fixed(4, 0, 32, 4, 2, 1, 2);
     cfg_b.grid_base = 64'h0040_0000;

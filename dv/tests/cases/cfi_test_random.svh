@@ -77,9 +77,9 @@ class cfi_test_random extends cfi_test_base;
         env.program_cfg(next);
         env.commit();
       end else if (mode == 1) begin
-        // drain, disable, commit at once
+        // disable once the input is in, which closes an open frame, then commit at once
+        env.disable_block_when_idle();
         env.wait_drained();
-        env.disable_block();
         load(next);
         env.program_cfg(next);
         env.commit();
@@ -98,8 +98,8 @@ class cfi_test_random extends cfi_test_base;
       cfg = next;
     end
     traffic(cfg);
+    env.disable_block_when_idle();
     env.wait_drained();
-    env.disable_block();
     $display("random: %0d coefficient writes refused", refused);
     expect_records(1);
   endtask
