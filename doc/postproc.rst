@@ -52,8 +52,9 @@ enters a four-entry output queue. A read is issued only while the output queue h
 flight, so backpressure from the writer stops the reads and no record is lost.
 
 Contexts travel in their own four-entry queue, pushed with the descriptor and popped when the line's first
-record or the token leaves. ``m_beat_o.ctx`` is the head of that queue, so it is valid on first-gate beats and
-tokens and held stable while a beat waits.
+record or the token leaves. ``m_beat_o.ctx`` shows the head of that queue on first-gate beats and tokens and
+zero on every other beat. The head entry can be rewritten by a push into an empty queue, so showing it on
+every beat would change a beat that waits under backpressure.
 
 Throughput and latency
 ----------------------

@@ -78,6 +78,7 @@ module cfi_postproc
   logic [CtxPtrW-1:0] ctx_out_q;
   logic [CtxPtrW-1:0] ctx_count;
   logic ctx_retire;
+  logic ctx_retire_beat;
 
   // record banks
   logic [Banks-1:0] bank_full_q;
@@ -400,12 +401,14 @@ module cfi_postproc
 
   assign m_valid_o = !out_empty;
   assign out_pop = m_valid_o && m_ready_i;
-  assign ctx_retire = out_pop && (out_head.mark.first_gate || out_head.mark.token);
+  assign ctx_retire_beat = out_head.mark.first_gate || out_head.mark.token;
+  assign ctx_retire = out_pop && ctx_retire_beat;
 
   always_comb begin
     m_beat_o.mark = out_head.mark;
     m_beat_o.line = out_head.line;
-    m_beat_o.ctx = ctx_queue_q[ctx_out_q[CtxIdxW-1:0]];
+    // other beats show zero, because a push into an empty queue rewrites the head under a waiting beat
+    m_beat_o.ctx = ctx_retire_beat ? ctx_queue_q[ctx_out_q[CtxIdxW-1:0]] : '0;
     m_beat_o.record = out_head.record;
   end
 
