@@ -102,6 +102,14 @@ cycle without a stall. A 16-beat burst is filled in 64 cycles and sent in 16, so
 buffer always has room. When AXI stalls, the data buffer, the burst queue and the line queue fill in turn and
 ``s_ready_o`` falls, so no record is dropped or repeated.
 
+Timing
+------
+
+The line address multiply is split over two stages and the base add has a third, so no stage holds more than a
+12 x 10 multiply or one 40-bit add. The longest remaining paths are the planner's address advance (the 5-bit
+length compare followed by the address add) and the burst queue head select that decides the W load enable for
+the 132 flops of the W output register.
+
 Assertions
 ----------
 
