@@ -107,8 +107,8 @@ Timing
 
 The line address multiply is split over two stages and the base add has a third, so no stage holds more than a
 12 x 10 multiply or one 40-bit add. The longest remaining paths are the planner's address advance (the 5-bit
-length compare followed by the address add) and the burst queue head select that decides the load enable of the W output
-register.
+length compare followed by the address add) and the burst queue head select that decides the load enable of
+the W output register.
 
 Assertions
 ----------
