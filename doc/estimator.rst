@@ -55,8 +55,8 @@ context FIFO until the line's last_gate beat (or the token) leaves the unit. The
 valid on every beat of a line and on every token. The ensemble length E used for the power code of every beat
 of a line is ctx.cfg.ensemble of that line's first_gate beat. The tap count comes with each beat.
 
-The input is accepted under a credit scheme. The datapath has 20 register stages and writes a 24-entry output
-FIFO, so a beat can leave 21 cycles after it was accepted. s_ready_o is a register and is set when the beats
+The input is accepted under a credit scheme. The datapath has 21 register stages and writes a 24-entry output
+FIFO, so a beat can leave 22 cycles after it was accepted. s_ready_o is a register and is set when the beats
 in flight plus those in the output FIFO leave room for one more, and the context FIFO has a free entry. With
 m_ready_i held high the unit accepts a beat every cycle indefinitely. With at least 16 gates per line, no more
 than three lines and a frame-close token are in the unit at once, so the context FIFO never holds the input
@@ -274,11 +274,13 @@ and variance codes are 0.01 and 0.05 code in the same way.
 Pipeline
 --------
 
-The datapath is 20 register stages from the input register to the output FIFO write. Every stage has a valid
+The datapath is 21 register stages from the input register to the output FIFO write. Every stage has a valid
 bit that is reset, and the datapath registers have no reset. No stage stalls. Leading-zero counts are split
-into a per-byte count and a select in the next stage, every table read has its own register stage, every
-multiplier is at most 18 x 18 and is followed by a register, and no adder is wider than 35 bits except the
-59-bit negations of stage 2 and the 59-bit compare of stage 3, which have their stages to themselves.
+into a per-byte count and a select in the next stage, and every table read has its own register stage. No
+multiplier is wider than 17 x 9. The three wide products (ym * recip(xm), xm * sq and mg * recip(r)) are
+each formed as two partial products, split on the second operand, and summed in the next stage. No adder is
+wider than 35 bits except the 59-bit negations of stage 2 and the 59-bit compare of stage 3, which have their
+stages to themselves.
 
 .. list-table::
    :header-rows: 1
@@ -314,7 +316,7 @@ multiplier is at most 18 x 18 and is followed by a register, and no adder is wid
      - recip(xm)
      - power code
    * - 10
-     - ym * recip(xm)
+     - partial products of ym * recip(xm)
      - carried
    * - 11
      - q
@@ -329,25 +331,28 @@ multiplier is at most 18 x 18 and is followed by a register, and no adder is wid
      - w, sq
      - RECIP read for mant(R0)
    * - 15
-     - a, xm * sq
+     - a, partial products of xm * sq
      - slope product
    * - 16
      - unfold to phase, mg
      - recip(r)
    * - 17
-     - pr
+     - partial products of mg * recip(r)
      - carried
    * - 18
-     - rho
+     - pr
      - carried
    * - 19
-     - 255 * (65536 - rho) + 2^15
+     - rho
      - carried
    * - 20
+     - 255 * (65536 - rho) + 2^15
+     - carried
+   * - 21
      - variance code and special cases
      - carried
 
-The phase is carried from stage 16 and the power code from stage 9 to stage 20, where a token's codes are
+The phase is carried from stage 16 and the power code from stage 9 to stage 21, where a token's codes are
 set to 0 and the beat is written to the output FIFO.
 
 Assertions

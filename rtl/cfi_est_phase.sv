@@ -5,7 +5,7 @@ module cfi_est_phase
   import cfi_pkg::*;
   import cfi_est_tables_pkg::*;
 #(
-    parameter  int unsigned Stages = 20,
+    parameter  int unsigned Stages = 21,
     localparam int unsigned ShiftW = 6
 ) (
     input  logic                        clk_i,
@@ -125,14 +125,19 @@ module cfi_est_phase
       .data_o(s9_small)
   );
 
-  // stage 10, ratio product
-  logic [RatioProdW-1:0] s10_ratio_prod_q;
+  // stage 10, ratio partial products, split on the reciprocal for timing
+  localparam int unsigned RecipLowW = RecipBaseW / 2;
+  localparam int unsigned PartialW = MantW + RecipBaseW - RecipLowW;
+
+  logic [PartialW-1:0] s10_low_prod_q;
+  logic [PartialW-1:0] s10_high_prod_q;
 
   always_ff @(posedge clk_i) begin
-    s10_ratio_prod_q <= s9_small * s9_recip;
+    s10_low_prod_q  <= s9_small * s9_recip[RecipLowW-1:0];
+    s10_high_prod_q <= s9_small * s9_recip[RecipBaseW-1:RecipLowW];
   end
 
-  // stage 11, ratio rounded to 16 fraction bits, held below one
+  // stage 11, ratio summed and rounded to 16 fraction bits, held below one
   localparam int unsigned RatioFullW = RatioProdW - RatioW;
   localparam logic [RatioProdW-1:0] RatioHalf = 1 << (RatioW - 1);
   localparam logic [RatioFullW-1:0] RatioMax = (1 << RatioW) - 1;
@@ -140,7 +145,8 @@ module cfi_est_phase
   logic [RatioFullW-1:0] ratio_full;
   logic [RatioW-1:0] s11_ratio_q;
 
-  assign ratio_full = RatioFullW'((s10_ratio_prod_q + RatioHalf) >> RatioW);
+  assign ratio_full = RatioFullW'(((RatioProdW'(s10_high_prod_q) << RecipLowW) +
+                                    RatioProdW'(s10_low_prod_q) + RatioHalf) >> RatioW);
 
   always_ff @(posedge clk_i) begin
     if (ratio_full > RatioMax) begin

@@ -5,7 +5,7 @@ module cfi_est_power
   import cfi_pkg::*;
   import cfi_est_tables_pkg::*;
 #(
-    parameter  int unsigned Stages = 20,
+    parameter  int unsigned Stages = 21,
     localparam int unsigned ShiftW = 6
 ) (
     // each module checks only the stages it owns

@@ -13,7 +13,7 @@ module cfi_estimator
     output cfi_est_beat_t m_beat_o
 );
 
-  localparam int unsigned Stages = 20;
+  localparam int unsigned Stages = 21;
   localparam int unsigned OutDepth = 24;
   localparam int unsigned CtxDepth = 5;
   localparam int unsigned UsedW = $clog2(OutDepth + 1);
@@ -129,7 +129,7 @@ module cfi_estimator
   );
 
   // variance
-  logic [VarW-1:0] s20_variance;
+  logic [VarW-1:0] s21_variance;
 
   cfi_est_variance #(
       .Stages(Stages)
@@ -144,13 +144,13 @@ module cfi_estimator
       .r0_mant_i (s4_r0_mant),
       .r0_shift_i(s4_r0_shift),
       .r0_zero_i (s4_r0_zero),
-      .variance_o(s20_variance)
+      .variance_o(s21_variance)
   );
 
-  // alignment to stage 20
-  side_t s20_side;
-  logic signed [PhaseW-1:0] s20_phase;
-  logic [PowerW-1:0] s20_power;
+  // alignment to the last stage
+  side_t s21_side;
+  logic signed [PhaseW-1:0] s21_phase;
+  logic [PowerW-1:0] s21_power;
   out_t out_push;
 
   cfi_est_delay #(
@@ -159,7 +159,7 @@ module cfi_estimator
   ) u_side_delay (
       .clk_i (clk_i),
       .data_i(s1_side_q),
-      .data_o(s20_side)
+      .data_o(s21_side)
   );
 
   cfi_est_delay #(
@@ -168,7 +168,7 @@ module cfi_estimator
   ) u_phase_delay (
       .clk_i (clk_i),
       .data_i(s16_phase),
-      .data_o(s20_phase)
+      .data_o(s21_phase)
   );
 
   cfi_est_delay #(
@@ -177,14 +177,14 @@ module cfi_estimator
   ) u_power_delay (
       .clk_i (clk_i),
       .data_i(s9_power),
-      .data_o(s20_power)
+      .data_o(s21_power)
   );
 
   // a token carries no estimate
   always_comb begin
-    out_push.side = s20_side;
-    out_push.est  = '{phase: s20_phase, power: s20_power, variance: s20_variance};
-    if (s20_side.mark.token) begin
+    out_push.side = s21_side;
+    out_push.est  = '{phase: s21_phase, power: s21_power, variance: s21_variance};
+    if (s21_side.mark.token) begin
       out_push.est = '0;
     end
   end
