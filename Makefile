@@ -32,5 +32,8 @@ synth:
 	head -3 build/synth/timing.rpt
 	grep -c '^Endpoint' build/synth/timing.rpt || true
 
+atan-bound:
+	python3 dv/numpy/atan_bound.py
+
 clean:
 	rm -rf build
