@@ -6,7 +6,7 @@ include tools/tools.mk
 RTL_F := rtl/cfi.f
 TOP := cfi_top
 
-.PHONY: ci lint test elab tables clean
+.PHONY: ci lint test elab tables synth atan-bound clean
 
 ci: lint elab test
 
