@@ -215,8 +215,8 @@ pairs) and checks the rounded angle against the rounded double-precision atan of
 can stand for once the low bits of X and Y have been dropped. The worst error was 1 LSB, and the worst error
 before the final rounding was 0.025 LSB on exact 16-bit pairs. Because the unfolding into the other octants
 is exact integer arithmetic, this bounds the phase of every nonzero R1 of the model. The script takes about
-five minutes on one core and is not part of ``make test``. It was run once by hand (``python3
-dv/numpy/atan_bound.py``), and the figures above come from that run.
+five minutes on one core, so it runs as ``make atan-bound`` and is not part of ``make test``. The figures
+above come from one run of it.
 
 Regenerating the cases
 ----------------------
