@@ -74,9 +74,12 @@ meeting in one cycle:
 
 The specification leaves three things open at the transaction level, and the model says so rather than guess:
 
-* The latency from a port event to its counter or status bit. Status bits that follow traffic and every
-  counter are compared only once the block has drained. A counter cleared under traffic may then read up to
-  four more than the model, and the model takes the read value.
+* The latency from a port event to its counter or status bit. Status bits that follow traffic, STATUS[2]
+  within eight cycles of a beat or an ENABLE change, and every counter are compared only once the block has
+  drained. After a clear under traffic, GROUPS_ACCEPTED, GROUPS_DROPPED and BEATS_DISCARDED may read up to four
+  more than the model, and FRAMES_DONE, FLASH_LINES and AXI_ERRORS (which the model counts when a frame closes
+  at the input, ahead of the writer) are not checked until the next quiet read. In both cases the model takes
+  the read value. Only the random tests clear counters under traffic.
 * Whether a page is still held by a group in flight. A coefficient write is checked against the model when
   the page is in use by ENABLE and the active or pending set, or when it is free because the block has drained
   or no group has captured it. Otherwise the model follows PSLVERR, and the directed test asserts the outcome
@@ -157,7 +160,9 @@ Every test runs from a fixed seed with assertions on. ``make test TESTS=top_`` r
        store keeps its contents through reset.
    * - ``top_random_*``
      - Random rounds of configuration, basis, malformed and good groups, stream gaps, memory delays and errors,
-       with commits pending under traffic, commits while disabled and aborts.
+       with commits pending under traffic, commits while disabled, aborts and resets. Beside the stimulus, a
+       register process reads registers, writes thresholds, IRQ_ENABLE, W1C and counter clears, refused
+       coefficient writes to the active page, unmapped and zero-strobe writes.
    * - ``*_random_init``
      - The smoke, reset and random tests from a random start state of the design (``+random_init=N``). The
        testbench fails such a run when the design starts unknown.

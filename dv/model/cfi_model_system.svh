@@ -30,6 +30,8 @@ class cfi_system_model;
   // clock edge of the current events, and the edge on which the legal flag still shows the old shadows
   longint cycle;
   longint stale_cycle;
+  longint beat_cycle;
+  longint enable_cycle;
 
   // set by the testbench once every expected write has been seen and every frame reported
   bit drained;
@@ -63,6 +65,8 @@ class cfi_system_model;
     enable = 0;
     pending = 0;
     stale_cycle = -1;
+    beat_cycle = -100;
+    enable_cycle = -100;
     active = CfgReset;
     irq_status = '0;
     irq_enable = '0;
@@ -243,6 +247,7 @@ class cfi_system_model;
 
   function void beat(logic [1:0] tuser, logic [31:0] tdata);
     drained = 0;
+    beat_cycle = cycle;
     if (!enable) begin
       violation("beat accepted while ENABLE is 0");
       return;
@@ -310,6 +315,7 @@ class cfi_system_model;
     offset = addr & ~3;
     if (offset == RegControl) begin
       if (strb[0]) begin
+        if (enable != data[CtrlEnableBit]) enable_cycle = cycle;
         if (enable && !data[CtrlEnableBit]) begin
           abort();
           enable = 0;
@@ -339,11 +345,14 @@ class cfi_system_model;
       check_pending();
       return 0;
     end
-    // the specification gives no latency from a beat to its counter event, so a clear under traffic
-    // leaves the count open by a few events until the next quiet read
+    // the specification gives no latency from a port event to its counter, so a clear under traffic
+    // leaves an input-side count open by a few events, and an output-side count (frames, flash lines,
+    // AXI errors, counted here when a frame closes at the input) open until the next quiet read
     if (is_counter(offset)) begin
-      counters[(offset - RegGroupsAccepted) / 4] = 0;
-      if (!drained) counter_slack[(offset - RegGroupsAccepted) / 4] = 4;
+      int index;
+      index = (offset - RegGroupsAccepted) / 4;
+      counters[index] = 0;
+      if (!drained) counter_slack[index] = index >= CountFrames ? -1 : 4;
       return 0;
     end
     if (offset == RegId || offset == RegStatus) return 0;
@@ -389,6 +398,9 @@ class cfi_system_model;
       value[StatusEnabledBit] = enable;
       value[StatusCommitBit] = pending;
       value[StatusFrameBit] = frame_open;
+
+      // the frame bit follows the ingest by a few cycles
+      if (cycle - beat_cycle < 8 || cycle - enable_cycle < 8) mask[StatusFrameBit] = 0;
       use0 = page_in_use(0);
       use1 = page_in_use(1);
       value[3] = use0 > 0;

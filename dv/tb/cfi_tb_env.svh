@@ -82,10 +82,10 @@ class cfi_env;
     expected = model.read_expect(addr, mask, expected_slverr);
     reads_checked++;
     index = ((addr & ~3) - RegGroupsAccepted) / 4;
-    if (cfi_system_model::is_counter(addr & ~3) && mask != 0 && model.counter_slack[index] > 0 &&
-        data >= expected && data <= expected + model.counter_slack[index]) begin
-      $display("counter %03h read %0d, model %0d, within the slack of a clear under traffic", addr, data,
-               expected);
+    if (cfi_system_model::is_counter(addr & ~3) && mask != 0 && (model.counter_slack[index] < 0 ||
+        (model.counter_slack[index] > 0 && data >= expected && data <= expected + model.counter_slack[index])))
+        begin
+      $display("counter %03h read %0d, model %0d, taken after a clear under traffic", addr, data, expected);
       model.counters[index] = data;
       model.counter_slack[index] = 0;
       expected = data;

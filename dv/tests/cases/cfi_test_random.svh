@@ -4,6 +4,35 @@ class cfi_test_random extends cfi_test_base;
   cfi_tb_cfg random_cfg;
   int page;
   int refused;
+  bit stop_noise;
+  int noise_accesses;
+
+  // register traffic beside the stimulus, each access checked by the monitor
+  task noise();
+    int reads[$];
+    reads = '{RegId, RegControl, RegStatus, RegIrqStatus, RegIrqEnable, RegEnsemble, RegFilter, RegGates,
+              RegKernel, RegReject, RegFlash, RegLinePitch, RegGroupsAccepted, RegBeatsDiscarded, RegFramesDone};
+    while (!stop_noise) begin
+      logic [31:0] data;
+      bit slverr;
+      env.wait_cycles($urandom_range(50, 800));
+      if (stop_noise) break;
+      noise_accesses++;
+      case ($urandom_range(0, 9))
+        0, 1: env.read(reads[$urandom_range(0, reads.size() - 1)], data);
+        2: env.write_reg(RegPowerThresh + 4 * $urandom_range(0, 3), $urandom);
+        3: env.write_reg(RegIrqEnable, $urandom);
+        4: env.write_reg(RegIrqStatus, $urandom);
+        5: env.write_reg(RegGroupsAccepted + 4 * $urandom_range(0, NumCounters - 1), $urandom);
+        6: if (env.model.enable)
+             env.write(env.coef_addr(int'(env.model.active.page), $urandom_range(0, 4), $urandom_range(0, 31)),
+                       $urandom, 4'hF, slverr);
+        7: env.write('h060 + 4 * $urandom_range(0, 7), $urandom, 4'hF, slverr);
+        8: env.write(RegEnsemble + 4 * $urandom_range(0, 12), $urandom, 4'h0, slverr);
+        default: env.read(env.coef_addr($urandom_range(0, 1), $urandom_range(0, 4), $urandom_range(0, 31)), data);
+      endcase
+    end
+  endtask
 
   function cfi_cfg_t draw();
     random_cfg.max_samples = arg("max_samples", 4096);
@@ -63,13 +92,16 @@ class cfi_test_random extends cfi_test_base;
     env.program_cfg(cfg);
     env.commit();
     env.enable();
+    fork
+      noise();
+    join_none
     for (int round = 0; round < rounds; round++) begin
       cfi_cfg_t next;
       int mode;
       $display("random: round %0d, %s", round, cfi_cfg_string(cfg));
       traffic(cfg);
       next = draw();
-      mode = $urandom_range(0, 2);
+      mode = $urandom_range(0, 3);
       if (mode == 0) begin
         // commit pending while the last group of the round is sent
         while (env.stream.pending > 1) env.wait_cycles(1);
@@ -84,7 +116,7 @@ class cfi_test_random extends cfi_test_base;
         env.program_cfg(next);
         env.commit();
         env.enable();
-      end else begin
+      end else if (mode == 2) begin
         // abort somewhere inside the traffic
         env.wait_cycles($urandom_range(10, 3000));
         env.disable_block();
@@ -94,13 +126,26 @@ class cfi_test_random extends cfi_test_base;
         env.program_cfg(next);
         env.commit();
         env.enable();
+      end else begin
+        // reset in mid-traffic, the coefficient store keeps its pages
+        env.wait_cycles($urandom_range(10, 5000));
+        env.apb.lock.get();
+        env.reset_dut($urandom_range(1, 20));
+        env.apb.lock.put();
+        env.write_reg(RegIrqEnable, 32'($urandom_range(0, 63)));
+        load(next);
+        env.program_cfg(next);
+        env.commit();
+        env.enable();
       end
       cfg = next;
     end
     traffic(cfg);
     env.disable_block_when_idle();
+    stop_noise = 1;
     env.wait_drained();
-    $display("random: %0d coefficient writes refused", refused);
+    $display("random: %0d coefficient writes refused, %0d register accesses beside the stimulus", refused,
+             noise_accesses);
     expect_records(1);
   endtask
 
