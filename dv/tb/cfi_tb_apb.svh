@@ -1,7 +1,7 @@
 class cfi_apb_driver;
 
   virtual cfi_apb_if vif;
-  semaphore lock;
+  std::semaphore lock;
   int wait_limit;
 
   function new(virtual cfi_apb_if vif);

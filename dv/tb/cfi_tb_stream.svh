@@ -142,7 +142,7 @@ endclass
 class cfi_stream_driver;
 
   virtual cfi_axis_if vif;
-  mailbox #(cfi_tb_group) queue;
+  std::mailbox #(cfi_tb_group) queue;
   int gap_percent;
   int gap_max;
   int pending;
