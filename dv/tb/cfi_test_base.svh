@@ -37,6 +37,30 @@ virtual class cfi_test_base;
     end
   endtask
 
+  // one beat taken on edge a and an APB write completing on edge a + offset, both driven directly while the
+  // stream driver is idle
+  task race(int offset, logic [1:0] tuser, logic [31:0] tdata, int addr, logic [31:0] data);
+    int beat_delay;
+    int write_delay;
+    beat_delay = offset < 1 ? 1 - offset : 0;
+    write_delay = offset > 1 ? offset - 1 : 0;
+    fork
+      begin
+        env.wait_cycles(beat_delay);
+        env.axis_vif.tvalid <= 1'b1;
+        env.axis_vif.tuser <= tuser;
+        env.axis_vif.tdata <= tdata;
+        env.wait_cycles(1);
+        if (env.axis_vif.tready !== 1'b1) error("race: TREADY low, the beat was not taken on its edge");
+        env.axis_vif.tvalid <= 1'b0;
+      end
+      begin
+        env.wait_cycles(write_delay);
+        env.write_reg(addr, data);
+      end
+    join
+  endtask
+
   function void expect_records(longint minimum);
     if (env.scoreboard.records_matched < minimum)
       error($sformatf("only %0d records matched, at least %0d expected", env.scoreboard.records_matched,

@@ -112,3 +112,61 @@ class cfi_test_reconfig_drain extends cfi_test_base;
   endtask
 
 endclass
+
+// a shadow write or a COMMIT write meeting the group start that opens slot 0, swept over the edges around it
+class cfi_test_commit_race extends cfi_test_base;
+
+  task frame_at(cfi_cfg_t cfg, int offset, int addr, logic [31:0] data);
+    cfi_tb_group group;
+    cfi_tb_group rest;
+    group = cfi_tb_source::make(cfg);
+    rest = new();
+    for (int i = 1; i < group.beats.size(); i++) rest.beats.push_back(group.beats[i]);
+    race(offset, group.beats[0].tuser, group.beats[0].tdata, addr, data);
+    env.send(rest);
+    env.wait_stream_idle();
+    env.wait_cycles(20);
+    $display("commit race: offset %0d, frame %0d took base %0h, commit %s", offset, env.model.frame.index,
+             env.model.frame.cfg.grid_base, env.model.pending ? "still pending" : "not pending");
+  endtask
+
+  task body();
+    cfi_cfg_t cfg;
+    int bases[$];
+    cfg = cfi_tb_cfg::fixed(4, 1, 16, 1, 1);
+    env.setup(cfg);
+    for (int offset = -2; offset <= 3; offset++) begin
+      // a pending request, then a shadow write at the offset
+      env.write_reg(RegGridBaseLo, 32'h0001_0000 * (offset + 3));
+      env.commit();
+      env.wait_cycles(6);
+      frame_at(cfg, offset, RegGridBaseLo, 32'h0100_0000 + 32'h0001_0000 * (offset + 3));
+      bases.push_back(int'(env.model.frame.cfg.grid_base));
+
+      // a second COMMIT write at the offset
+      env.write_reg(RegGridBaseLo, 32'h0200_0000 + 32'h0001_0000 * (offset + 3));
+      env.commit();
+      env.wait_cycles(6);
+      env.write_reg(RegGridBaseLo, 32'h0300_0000 + 32'h0001_0000 * (offset + 3));
+      env.wait_cycles(6);
+      frame_at(cfg, offset, RegControl, 32'h3);
+      bases.push_back(int'(env.model.frame.cfg.grid_base));
+
+      // one more frame takes whatever is still pending
+      send_group(cfg);
+      env.wait_drained();
+    end
+
+    // ENABLE and COMMIT in one write wait for the first group start
+    env.disable_block();
+    env.write_reg(RegGridBaseLo, 32'h0400_0000);
+    env.set_control(1'b1, 1'b1);
+    env.wait_cycles(20);
+    if (!env.model.pending) error("model: ENABLE with COMMIT applied before a group start");
+    send_group(cfg);
+    env.wait_drained();
+    if (env.model.frame.cfg.grid_base != 64'h0400_0000) error("model: the first frame did not take the commit");
+    expect_records(19 * 16);
+  endtask
+
+endclass

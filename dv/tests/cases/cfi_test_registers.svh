@@ -78,29 +78,6 @@ class cfi_test_registers extends cfi_test_base;
     env.check_registers();
   endtask
 
-  // one dropped group on edge a and a clearing write on edge a + offset, both driven directly
-  task race(int offset, int addr, logic [31:0] data);
-    int beat_delay;
-    int write_delay;
-    beat_delay = offset < 1 ? 1 - offset : 0;
-    write_delay = offset > 1 ? offset - 1 : 0;
-    fork
-      begin
-        env.wait_cycles(beat_delay);
-        env.axis_vif.tvalid <= 1'b1;
-        env.axis_vif.tuser <= 2'b10;
-        env.axis_vif.tdata <= $urandom;
-        env.wait_cycles(1);
-        if (env.axis_vif.tready !== 1'b1) error("race: TREADY low, the beat was not taken on its edge");
-        env.axis_vif.tvalid <= 1'b0;
-      end
-      begin
-        env.wait_cycles(write_delay);
-        env.write_reg(addr, data);
-      end
-    join
-  endtask
-
   // the edge on which an event meets its clearing write is swept; both the status bit and the counter must
   // keep the event from the same offset on, and the step must be clean
   task clear_races();
@@ -120,13 +97,13 @@ class cfi_test_registers extends cfi_test_base;
     for (int offset = -1; offset <= 6; offset++) begin
       env.write_reg(RegIrqStatus, 32'h3F);
       env.wait_cycles(30);
-      race(offset, RegIrqStatus, 32'(1 << IrqDropped));
+      race(offset, 2'b10, $urandom, RegIrqStatus, 32'(1 << IrqDropped));
       env.wait_cycles(30);
       env.read(RegIrqStatus, data);
       kept_status[offset + 1] = data[IrqDropped];
       env.write_reg(RegGroupsDropped, 0);
       env.wait_cycles(30);
-      race(offset, RegGroupsDropped, 0);
+      race(offset, 2'b10, $urandom, RegGroupsDropped, 0);
       env.wait_cycles(30);
       env.read(RegGroupsDropped, data);
       kept_counter[offset + 1] = data == 1;

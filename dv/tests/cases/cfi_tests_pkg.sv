@@ -24,6 +24,7 @@ package cfi_tests_pkg;
     cfi_test_commit_boundary commit_boundary;
     cfi_test_commit_stall commit_stall;
     cfi_test_reconfig_drain reconfig_drain;
+    cfi_test_commit_race commit_race;
     cfi_test_abort abort;
     cfi_test_coef coef;
     cfi_test_numeric numeric;
@@ -53,6 +54,10 @@ package cfi_tests_pkg;
       "commit_stall": begin
         commit_stall = new();
         return commit_stall;
+      end
+      "commit_race": begin
+        commit_race = new();
+        return commit_race;
       end
       "reconfig_drain": begin
         reconfig_drain = new();
