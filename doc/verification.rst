@@ -117,16 +117,23 @@ Every test runs from a fixed seed with assertions on. ``make test TESTS=top_`` r
      - E = 4, G = 1,024, B = 8, Ka = 15, Kl changed at a commit under full input. No stall, every record.
    * - ``top_commit_shrink_g``
      - G 1,024 to 16 with E 4 to 16 and B 1 to 16. Stall at most 2·G_old + G_new + 128, every record.
+   * - ``top_commit_race``
+     - A shadow write and, separately, a COMMIT write completing from two edges before to three edges after
+       the group start that opens a frame, with a request pending. The records show which set each frame took.
+       Also ENABLE and COMMIT in one write.
    * - ``top_reconfig_drain``
      - A commit written while the previous frame still drains through a slow memory. Old groups keep their
        set, the next frame takes the new one.
+   * - ``top_abort_lower_e``
+     - An abort of a partial group at E = 7, then a commit to E = 6 while disabled.
    * - ``top_abort``
      - A group cut short mid-firing with nothing behind it, STATUS shows the frame open, a pending commit, then
        ENABLE cleared. The accepted lines are written, DONE and ABORTED set, the next frame starts at slot 0
        with the new set. Also an abort between slots and with no frame open.
    * - ``top_coef``
      - Coefficient writes refused with PSLVERR for the active page and for a page held by groups waiting in
-       the corner turn behind a held memory, with ENABLE set and clear. Accepted once free, after a dropped
+       the corner turn behind a held memory, with ENABLE set and clear, and STATUS showing the held page. Accepted
+       once free, after a dropped
        group and after an abort. A new random basis shows in the records.
    * - ``top_e_order2``
      - E = order + 2 for orders 2, 3 and 4, and E = 32 at orders 0 and 4 with full-scale data.

@@ -38,6 +38,12 @@ class cfi_test_coef extends cfi_test_base;
     env.stream.flush();
     env.wait_cycles(20);
     expect_write(0, 1, "held with ENABLE clear");
+    begin
+      logic [31:0] status;
+      env.read(RegStatus, status);
+      if (status[3] !== 1'b1 || status[4] !== 1'b0)
+        error($sformatf("STATUS %08h while page 0 is held with ENABLE clear", status));
+    end
     env.memory.stall = 0;
     env.wait_drained();
     expect_write(0, 0, "free after the drain");
