@@ -149,6 +149,9 @@ Every test runs from a fixed seed with assertions on. ``make test TESTS=top_`` r
    * - ``top_split_4k``
      - Lines longer than 4 KB and lines starting 48 bytes before a 4 KB boundary, near the top of the 40-bit
        address space.
+   * - ``top_large_frame``
+     - F = 255 with B = 16 (4,080 lines) at the largest pitch, with grid base bits above the bus width set, and
+       F = 255 with B = 1.
    * - ``top_outstanding``
      - B responses held for 1,200 cycles. Eight bursts outstanding and never nine.
    * - ``top_backpressure``

@@ -120,6 +120,18 @@ class cfi_test_lines extends cfi_test_base;
         run_case(cfg, 2);
         expect_records(2 * 2 * 1024 + 2 * 8 * 100 + 2 * 16 * 16);
       end
+      // the largest frame: 4,080 lines at the largest pitch, base bits above the bus width set
+      "large": begin
+        cfg = cfi_tb_cfg::fixed(4, 1, 16, 16, 255, 3, 3);
+        cfg.grid_base = 64'hABCD_EF01_2345_6780;
+        cfg.line_pitch = 24'hFF_FFF0;
+        run_case(cfg, 255);
+        cfg = cfi_tb_cfg::fixed(4, 0, 16, 1, 255, 2, 2);
+        cfg.grid_base = 64'h0000_00F0_0000_0000;
+        cfg.line_pitch = 24'h00_1000;
+        run_case(cfg, 255);
+        expect_records(255 * 16 * 16 + 255 * 16);
+      end
       default: error($sformatf("unknown case %s", which));
     endcase
   endtask
