@@ -17,10 +17,23 @@ module cfi_autocorr
   localparam int unsigned OutDepth = 4;
   localparam int unsigned CreditW = $clog2(OutDepth + 1);
   localparam int unsigned MultStages = 2;
-  localparam int unsigned ProductW = 2 * FiltW;
-  localparam int unsigned TermW = ProductW + 1;
+  localparam int unsigned ChunkW = 6;
+  localparam int unsigned SplitAt = 24;
+  localparam int unsigned Chunks = (FiltW + ChunkW - 1) / ChunkW;
+  localparam int unsigned LowW = SplitAt + $clog2(Chunks);
+  localparam int unsigned HighW = 2 * FiltW - SplitAt + $clog2(Chunks);
+  localparam int unsigned TermW = ((LowW > HighW) ? LowW : HighW) + 2;
+  localparam int unsigned AccW = TermW + EnsIdxW;
   localparam int unsigned TermStage = MultStages + 1;
   localparam int unsigned AccStage = TermStage + 1;
+
+  localparam int unsigned Products = 6;
+  localparam int unsigned SquareI = 0;
+  localparam int unsigned SquareQ = 1;
+  localparam int unsigned LagII = 2;
+  localparam int unsigned LagQQ = 3;
+  localparam int unsigned LagQI = 4;
+  localparam int unsigned LagIQ = 5;
 
   typedef struct packed {
     logic token;
@@ -104,11 +117,12 @@ module cfi_autocorr
       .count_o    (ctx_count)
   );
 
-  // current and previous sample
+  // one operand pair per product, so every multiplier has its own input flops
   logic [AccStage:0] valid_q;
   stage_t stage_q[AccStage+1];
-  cfi_filt_t y_q;
-  cfi_filt_t y_prev_q;
+  cfi_filt_t y_last_q;
+  logic signed [FiltW-1:0] operand_a_q[Products];
+  logic signed [FiltW-1:0] operand_b_q[Products];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -132,112 +146,100 @@ module cfi_autocorr
       stage_q[stage] <= stage_q[stage-1];
     end
     if (in_accept && !in_token) begin
-      y_q <= in_beat.y;
-      y_prev_q <= y_q;
+      y_last_q <= in_beat.y;
     end
+    operand_a_q[SquareI] <= in_beat.y.i;
+    operand_b_q[SquareI] <= in_beat.y.i;
+    operand_a_q[SquareQ] <= in_beat.y.q;
+    operand_b_q[SquareQ] <= in_beat.y.q;
+    operand_a_q[LagII]   <= in_beat.y.i;
+    operand_b_q[LagII]   <= y_last_q.i;
+    operand_a_q[LagQQ]   <= in_beat.y.q;
+    operand_b_q[LagQQ]   <= y_last_q.q;
+    operand_a_q[LagQI]   <= in_beat.y.q;
+    operand_b_q[LagQI]   <= y_last_q.i;
+    operand_a_q[LagIQ]   <= in_beat.y.i;
+    operand_b_q[LagIQ]   <= y_last_q.q;
   end
 
-  // six products
-  logic signed [ProductW-1:0] square_i;
-  logic signed [ProductW-1:0] square_q;
-  logic signed [ProductW-1:0] lag_ii;
-  logic signed [ProductW-1:0] lag_qq;
-  logic signed [ProductW-1:0] lag_qi;
-  logic signed [ProductW-1:0] lag_iq;
+  // six products, each as high * 2^SplitAt + low
+  logic [LowW-1:0] low[Products];
+  logic signed [HighW-1:0] high[Products];
 
-  cfi_wf_mult #(
-      .WidthA(FiltW),
-      .WidthB(FiltW),
-      .ChunkW(FiltW / 3)
-  ) u_square_i (
-      .clk_i    (clk_i),
-      .a_i      (y_q.i),
-      .b_i      (y_q.i),
-      .product_o(square_i)
-  );
-
-  cfi_wf_mult #(
-      .WidthA(FiltW),
-      .WidthB(FiltW),
-      .ChunkW(FiltW / 3)
-  ) u_square_q (
-      .clk_i    (clk_i),
-      .a_i      (y_q.q),
-      .b_i      (y_q.q),
-      .product_o(square_q)
-  );
-
-  cfi_wf_mult #(
-      .WidthA(FiltW),
-      .WidthB(FiltW),
-      .ChunkW(FiltW / 3)
-  ) u_lag_ii (
-      .clk_i    (clk_i),
-      .a_i      (y_q.i),
-      .b_i      (y_prev_q.i),
-      .product_o(lag_ii)
-  );
-
-  cfi_wf_mult #(
-      .WidthA(FiltW),
-      .WidthB(FiltW),
-      .ChunkW(FiltW / 3)
-  ) u_lag_qq (
-      .clk_i    (clk_i),
-      .a_i      (y_q.q),
-      .b_i      (y_prev_q.q),
-      .product_o(lag_qq)
-  );
-
-  cfi_wf_mult #(
-      .WidthA(FiltW),
-      .WidthB(FiltW),
-      .ChunkW(FiltW / 3)
-  ) u_lag_qi (
-      .clk_i    (clk_i),
-      .a_i      (y_q.q),
-      .b_i      (y_prev_q.i),
-      .product_o(lag_qi)
-  );
-
-  cfi_wf_mult #(
-      .WidthA(FiltW),
-      .WidthB(FiltW),
-      .ChunkW(FiltW / 3)
-  ) u_lag_iq (
-      .clk_i    (clk_i),
-      .a_i      (y_q.i),
-      .b_i      (y_prev_q.q),
-      .product_o(lag_iq)
-  );
+  for (genvar product = 0; product < Products; product++) begin : gen_product
+    cfi_wf_mult #(
+        .WidthA (FiltW),
+        .WidthB (FiltW),
+        .ChunkW (ChunkW),
+        .SplitAt(SplitAt)
+    ) u_mult (
+        .clk_i (clk_i),
+        .a_i   (operand_a_q[product]),
+        .b_i   (operand_b_q[product]),
+        .low_o (low[product]),
+        .high_o(high[product])
+    );
+  end
 
   // per-sample terms, lag one starts at the second sample
-  logic [TermW-1:0] power_term_q;
-  logic signed [TermW-1:0] real_term_q;
-  logic signed [TermW-1:0] imag_term_q;
-  logic [AcfW-1:0] r0_q;
-  logic signed [AcfW-1:0] r1_re_q;
-  logic signed [AcfW-1:0] r1_im_q;
+  logic signed [TermW-1:0] power_low_q;
+  logic signed [TermW-1:0] power_high_q;
+  logic signed [TermW-1:0] real_low_q;
+  logic signed [TermW-1:0] real_high_q;
+  logic signed [TermW-1:0] imag_low_q;
+  logic signed [TermW-1:0] imag_high_q;
 
   always_ff @(posedge clk_i) begin
-    power_term_q <= TermW'(unsigned'(square_i)) + TermW'(unsigned'(square_q));
+    power_low_q  <= TermW'(low[SquareI]) + TermW'(low[SquareQ]);
+    power_high_q <= TermW'(high[SquareI]) + TermW'(high[SquareQ]);
     if (stage_q[MultStages].first) begin
-      real_term_q <= '0;
-      imag_term_q <= '0;
+      real_low_q  <= '0;
+      real_high_q <= '0;
+      imag_low_q  <= '0;
+      imag_high_q <= '0;
     end else begin
-      real_term_q <= TermW'(lag_ii) + TermW'(lag_qq);
-      imag_term_q <= TermW'(lag_qi) - TermW'(lag_iq);
+      real_low_q  <= TermW'(low[LagII]) + TermW'(low[LagQQ]);
+      real_high_q <= TermW'(high[LagII]) + TermW'(high[LagQQ]);
+      imag_low_q  <= TermW'(low[LagQI]) - TermW'(low[LagIQ]);
+      imag_high_q <= TermW'(high[LagQI]) - TermW'(high[LagIQ]);
     end
   end
 
-  // ensemble sums
+  // ensemble sums, both halves
+  logic signed [AccW-1:0] power_low_acc_q;
+  logic signed [AccW-1:0] power_high_acc_q;
+  logic signed [AccW-1:0] real_low_acc_q;
+  logic signed [AccW-1:0] real_high_acc_q;
+  logic signed [AccW-1:0] imag_low_acc_q;
+  logic signed [AccW-1:0] imag_high_acc_q;
+
   always_ff @(posedge clk_i) begin
     if (valid_q[TermStage] && !stage_q[TermStage].token) begin
-      r0_q <= (stage_q[TermStage].first ? '0 : r0_q) + AcfW'(power_term_q);
-      r1_re_q <= (stage_q[TermStage].first ? '0 : r1_re_q) + AcfW'(real_term_q);
-      r1_im_q <= (stage_q[TermStage].first ? '0 : r1_im_q) + AcfW'(imag_term_q);
+      if (stage_q[TermStage].first) begin
+        power_low_acc_q  <= AccW'(power_low_q);
+        power_high_acc_q <= AccW'(power_high_q);
+        real_low_acc_q   <= AccW'(real_low_q);
+        real_high_acc_q  <= AccW'(real_high_q);
+        imag_low_acc_q   <= AccW'(imag_low_q);
+        imag_high_acc_q  <= AccW'(imag_high_q);
+      end else begin
+        power_low_acc_q  <= power_low_acc_q + AccW'(power_low_q);
+        power_high_acc_q <= power_high_acc_q + AccW'(power_high_q);
+        real_low_acc_q   <= real_low_acc_q + AccW'(real_low_q);
+        real_high_acc_q  <= real_high_acc_q + AccW'(real_high_q);
+        imag_low_acc_q   <= imag_low_acc_q + AccW'(imag_low_q);
+        imag_high_acc_q  <= imag_high_acc_q + AccW'(imag_high_q);
+      end
     end
   end
+
+  // the carries of the low half join the high half once per ensemble
+  function automatic logic [AcfW-1:0] join_halves(logic signed [AccW-1:0] high_half,
+                                                  logic signed [AccW-1:0] low_half);
+    logic [AcfW-SplitAt-1:0] upper;
+    upper = (AcfW - SplitAt)'(high_half + (low_half >>> SplitAt));
+    return {upper[AcfW-SplitAt-1:0], low_half[SplitAt-1:0]};
+  endfunction
 
   // output queue, one entry for every ensemble or token in flight
   out_entry_t out_push_entry;
@@ -253,9 +255,15 @@ module cfi_autocorr
   assign out_push = valid_q[AccStage] && (stage_q[AccStage].token || stage_q[AccStage].last);
   assign out_push_entry.group_last = stage_q[AccStage].group_last;
   assign out_push_entry.mark = stage_q[AccStage].mark;
-  assign out_push_entry.acf.r0 = stage_q[AccStage].token ? '0 : r0_q;
-  assign out_push_entry.acf.r1_re = stage_q[AccStage].token ? '0 : r1_re_q;
-  assign out_push_entry.acf.r1_im = stage_q[AccStage].token ? '0 : r1_im_q;
+  assign out_push_entry.acf.r0 = stage_q[AccStage].token ? '0 : join_halves(
+      power_high_acc_q, power_low_acc_q
+  );
+  assign out_push_entry.acf.r1_re = stage_q[AccStage].token ? '0 : join_halves(
+      real_high_acc_q, real_low_acc_q
+  );
+  assign out_push_entry.acf.r1_im = stage_q[AccStage].token ? '0 : join_halves(
+      imag_high_acc_q, imag_low_acc_q
+  );
 
   cfi_fifo #(
       .Width($bits(out_entry_t)),

@@ -25,11 +25,12 @@ module cfi_wall_filter
   localparam int unsigned BufferSlotW = 2;
   localparam int unsigned CtxDepth = 4;
   localparam int unsigned QueueDepth = 8;
-  localparam int unsigned OutDepth = 12;
+  localparam int unsigned OutDepth = 16;
   localparam int unsigned CreditW = $clog2(OutDepth + 1);
   localparam int unsigned CoefStage = CoefReadLatency;
-  localparam int unsigned MultStages = 2;
+  localparam int unsigned MultStages = 3;
   localparam int unsigned TreeStages = 3;
+  localparam int unsigned LoadStage = CoefStage;
   localparam int unsigned OutStage = CoefStage + MultStages + TreeStages;
 
   typedef struct packed {
@@ -315,7 +316,7 @@ module cfi_wall_filter
   logic [BasisMax-1:0][ProjW-1:0] c_q_q;
   logic c_load;
 
-  assign c_load = sub_valid_q[1] && !sub_q[1].token && sub_q[1].first;
+  assign c_load = sub_valid_q[LoadStage] && !sub_q[LoadStage].token && sub_q[LoadStage].first;
 
   always_ff @(posedge clk_i) begin
     if (proj_done) begin
@@ -332,7 +333,7 @@ module cfi_wall_filter
     c_slot_i = c_store_i_q[0];
     c_slot_q = c_store_q_q[0];
     for (int slot = 1; slot < Slots; slot++) begin
-      if (sub_q[1].slot == BufferSlotW'(slot)) begin
+      if (sub_q[LoadStage].slot == BufferSlotW'(slot)) begin
         c_slot_i = c_store_i_q[slot];
         c_slot_q = c_store_q_q[slot];
       end
@@ -394,7 +395,7 @@ module cfi_wall_filter
         end
         if (proj_done && proj_done_slot == BufferSlotW'(slot)) begin
           c_ready_q[slot] <= 1'b1;
-        end else if (c_load && sub_q[1].slot == BufferSlotW'(slot)) begin
+        end else if (c_load && sub_q[LoadStage].slot == BufferSlotW'(slot)) begin
           c_ready_q[slot] <= 1'b0;
         end
       end
@@ -543,7 +544,7 @@ module cfi_wall_filter
   `CFI_ASSERT(FilterPendingDisjoint,
               !(in_accept && !in_token && in_last && pending_q[write_slot_q]))
   `CFI_ASSERT(FilterSlotRange, write_slot_q < BufferSlotW'(Slots))
-  `CFI_ASSERT(FilterCoefReady, c_load |-> c_ready_q[sub_q[1].slot])
+  `CFI_ASSERT(FilterCoefReady, c_load |-> c_ready_q[sub_q[LoadStage].slot])
   `CFI_ASSERT(FilterCoefNotOverwritten, proj_done |-> !c_ready_q[proj_done_slot])
   `CFI_ASSERT(FilterSequencedPending, seq_issue && !seq_desc_q.token |-> pending_q[seq_desc_q.slot])
   `CFI_ASSERT(FilterCredit, credit_q <= CreditW'(OutDepth))

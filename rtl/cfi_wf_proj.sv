@@ -21,14 +21,19 @@ module cfi_wf_proj
     output logic    [   BasisMax-1:0][ProjW-1:0] c_q_o
 );
 
-  localparam int unsigned ProductW = SampleW + CoefW;
-  localparam int unsigned AccW = ProductW + EnsIdxW + 1;
+  localparam int unsigned ChunkW = 8;
+  localparam int unsigned SplitAt = 20;
+  localparam int unsigned Chunks = (CoefW + ChunkW - 1) / ChunkW;
+  localparam int unsigned LowW = SplitAt + $clog2(Chunks);
+  localparam int unsigned HighW = SampleW + CoefW - SplitAt + $clog2(Chunks);
+  localparam int unsigned AccLowW = LowW + EnsIdxW;
+  localparam int unsigned AccHighW = HighW + EnsIdxW;
   localparam int unsigned RoundShift = CoefFrac - ProjFrac;
-  localparam logic signed [AccW-1:0] RoundHalf = AccW'(1) <<< (RoundShift - 1);
-  localparam int unsigned MultStages = 2;
-  localparam int unsigned ShiftedW = AccW - RoundShift;
-  localparam logic signed [ShiftedW-1:0] ProjMax = (ShiftedW'(1) <<< (ProjW - 1)) - 1;
-  localparam logic signed [ShiftedW-1:0] ProjMin = -(ShiftedW'(1) <<< (ProjW - 1));
+  localparam int unsigned JoinW = AccHighW + SplitAt - RoundShift;
+  localparam logic [AccLowW-1:0] RoundHalf = AccLowW'(1) << (RoundShift - 1);
+  localparam logic signed [JoinW-1:0] ProjMax = (JoinW'(1) <<< (ProjW - 1)) - 1;
+  localparam logic signed [JoinW-1:0] ProjMin = -(JoinW'(1) <<< (ProjW - 1));
+  localparam int unsigned Stages = 3;
 
   typedef struct packed {
     logic first;
@@ -37,81 +42,99 @@ module cfi_wf_proj
     logic [OrderW-1:0] order;
   } meta_t;
 
-  logic [MultStages:0] valid_q;
-  meta_t meta_q[MultStages+1];
+  logic [Stages:0] valid_q;
+  meta_t meta_q[Stages+1];
+  cfi_iq_t x_q;
+  logic [CoefRowW-1:0] coef_q;
 
-  logic signed [ProductW-1:0] product_i[BasisMax];
-  logic signed [ProductW-1:0] product_q[BasisMax];
-  logic signed [AccW-1:0] acc_i_q[BasisMax];
-  logic signed [AccW-1:0] acc_q_q[BasisMax];
+  logic [LowW-1:0] low_i[BasisMax];
+  logic [LowW-1:0] low_q[BasisMax];
+  logic signed [HighW-1:0] high_i[BasisMax];
+  logic signed [HighW-1:0] high_q[BasisMax];
+  logic [AccLowW-1:0] acc_low_i_q[BasisMax];
+  logic [AccLowW-1:0] acc_low_q_q[BasisMax];
+  logic signed [AccHighW-1:0] acc_high_i_q[BasisMax];
+  logic signed [AccHighW-1:0] acc_high_q_q[BasisMax];
 
   // stage valids
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
     end else begin
-      valid_q <= {valid_q[MultStages-1:0], valid_i};
+      valid_q <= {valid_q[Stages-1:0], valid_i};
     end
   end
 
   always_ff @(posedge clk_i) begin
     meta_q[0] <= '{first: first_i, last: last_i, slot: slot_i, order: order_i};
-    for (int stage = 1; stage <= MultStages; stage++) begin
+    for (int stage = 1; stage <= Stages; stage++) begin
       meta_q[stage] <= meta_q[stage-1];
     end
+    x_q <= x_i;
+    coef_q <= coef_i;
   end
 
   // ten products
   for (genvar k = 0; k < BasisMax; k++) begin : gen_basis
     cfi_wf_mult #(
-        .WidthA(SampleW),
-        .WidthB(CoefW),
-        .ChunkW(CoefW / 3)
+        .WidthA (SampleW),
+        .WidthB (CoefW),
+        .ChunkW (ChunkW),
+        .SplitAt(SplitAt)
     ) u_mult_i (
-        .clk_i    (clk_i),
-        .a_i      (x_i.i),
-        .b_i      (coef_i[CoefW*k+:CoefW]),
-        .product_o(product_i[k])
+        .clk_i (clk_i),
+        .a_i   (x_q.i),
+        .b_i   (coef_q[CoefW*k+:CoefW]),
+        .low_o (low_i[k]),
+        .high_o(high_i[k])
     );
 
     cfi_wf_mult #(
-        .WidthA(SampleW),
-        .WidthB(CoefW),
-        .ChunkW(CoefW / 3)
+        .WidthA (SampleW),
+        .WidthB (CoefW),
+        .ChunkW (ChunkW),
+        .SplitAt(SplitAt)
     ) u_mult_q (
-        .clk_i    (clk_i),
-        .a_i      (x_i.q),
-        .b_i      (coef_i[CoefW*k+:CoefW]),
-        .product_o(product_q[k])
+        .clk_i (clk_i),
+        .a_i   (x_q.q),
+        .b_i   (coef_q[CoefW*k+:CoefW]),
+        .low_o (low_q[k]),
+        .high_o(high_q[k])
     );
   end
 
-  // accumulate, seeded with the rounding half
+  // accumulate both halves, the low half seeded with the rounding half
   always_ff @(posedge clk_i) begin
-    if (valid_q[MultStages-1]) begin
+    if (valid_q[Stages-1]) begin
       for (int k = 0; k < BasisMax; k++) begin
-        acc_i_q[k] <= (meta_q[MultStages-1].first ? RoundHalf : acc_i_q[k]) + AccW'(product_i[k]);
-        acc_q_q[k] <= (meta_q[MultStages-1].first ? RoundHalf : acc_q_q[k]) + AccW'(product_q[k]);
+        acc_low_i_q[k] <= (meta_q[Stages-1].first ? RoundHalf : acc_low_i_q[k]) + AccLowW'(low_i[k]);
+        acc_low_q_q[k] <= (meta_q[Stages-1].first ? RoundHalf : acc_low_q_q[k]) + AccLowW'(low_q[k]);
+        acc_high_i_q[k] <= (meta_q[Stages-1].first ? '0 : acc_high_i_q[k]) + AccHighW'(high_i[k]);
+        acc_high_q_q[k] <= (meta_q[Stages-1].first ? '0 : acc_high_q_q[k]) + AccHighW'(high_q[k]);
       end
     end
   end
 
-  function automatic logic [ProjW-1:0] round_saturate(logic signed [ShiftedW-1:0] shifted);
-    if (shifted > ProjMax) begin
+  // floor((P + 2^12) / 2^13) from the two halves, then saturation
+  function automatic logic [ProjW-1:0] round_saturate(logic signed [AccHighW-1:0] high,
+                                                      logic [AccLowW-RoundShift-1:0] low_upper);
+    logic signed [JoinW-1:0] sum;
+    sum = (JoinW'(high) <<< (SplitAt - RoundShift)) + JoinW'(low_upper);
+    if (sum > ProjMax) begin
       return ProjMax[ProjW-1:0];
     end
-    if (shifted < ProjMin) begin
+    if (sum < ProjMin) begin
       return ProjMin[ProjW-1:0];
     end
-    return shifted[ProjW-1:0];
+    return sum[ProjW-1:0];
   endfunction
 
-  // rounding and saturation, unused vectors forced to zero
+  // unused vectors forced to zero
   always_comb begin
     for (int k = 0; k < BasisMax; k++) begin
-      if (k <= int'(meta_q[MultStages].order)) begin
-        c_i_o[k] = round_saturate(acc_i_q[k][AccW-1:RoundShift]);
-        c_q_o[k] = round_saturate(acc_q_q[k][AccW-1:RoundShift]);
+      if (k <= int'(meta_q[Stages].order)) begin
+        c_i_o[k] = round_saturate(acc_high_i_q[k], acc_low_i_q[k][AccLowW-1:RoundShift]);
+        c_q_o[k] = round_saturate(acc_high_q_q[k], acc_low_q_q[k][AccLowW-1:RoundShift]);
       end else begin
         c_i_o[k] = '0;
         c_q_o[k] = '0;
@@ -119,8 +142,8 @@ module cfi_wf_proj
     end
   end
 
-  assign done_o = valid_q[MultStages] && meta_q[MultStages].last;
-  assign done_slot_o = meta_q[MultStages].slot;
+  assign done_o = valid_q[Stages] && meta_q[Stages].last;
+  assign done_slot_o = meta_q[Stages].slot;
 
   `CFI_ASSERT(ProjOrderLegal, valid_i |-> order_i <= OrderW'(OrderMax))
 

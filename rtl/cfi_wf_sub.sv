@@ -12,84 +12,74 @@ module cfi_wf_sub
     output logic signed [   FiltW-1:0]            y_o
 );
 
-  localparam int unsigned ProductW = ProjW + CoefW;
-  localparam int unsigned TotalW = ProductW + 3;
+  localparam int unsigned ChunkW = 7;
   localparam int unsigned SampleShift = ProjFrac + CoefFrac;
-  localparam int unsigned RoundShift = SampleShift - FiltFrac;
-  localparam logic signed [TotalW-1:0] RoundHalf = TotalW'(1) <<< (RoundShift - 1);
-  localparam int unsigned MultStages = 2;
-  localparam int unsigned ShiftedW = TotalW - RoundShift;
-  localparam logic signed [ShiftedW-1:0] FiltMax = (ShiftedW'(1) <<< (FiltW - 1)) - 1;
-  localparam logic signed [ShiftedW-1:0] FiltMin = -(ShiftedW'(1) <<< (FiltW - 1));
+  localparam int unsigned SplitAt = SampleShift - FiltFrac;
+  localparam int unsigned Chunks = (ProjW + ChunkW - 1) / ChunkW;
+  localparam int unsigned LowW = SplitAt + $clog2(Chunks);
+  localparam int unsigned HighW = CoefW + ProjW - SplitAt + $clog2(Chunks);
+  localparam int unsigned TotalW = HighW + 4;
+  localparam logic signed [TotalW-1:0] RoundHalf = TotalW'(1) <<< (SplitAt - 1);
+  localparam logic signed [TotalW-1:0] FiltMax = (TotalW'(1) <<< (FiltW - 1)) - 1;
+  localparam logic signed [TotalW-1:0] FiltMin = -(TotalW'(1) <<< (FiltW - 1));
 
-  logic signed [ProductW-1:0] product[BasisMax];
-  logic [BasisMax-1:0] use_q[MultStages];
-  logic signed [SampleW-1:0] x_q[MultStages];
+  logic [CoefRowW-1:0] coef_q;
+  logic signed [SampleW-1:0] x_q[3];
 
-  logic signed [TotalW-1:0] pair_low_q;
-  logic signed [TotalW-1:0] pair_high_q;
-  logic signed [TotalW-1:0] rest_q;
-  logic signed [TotalW-1:0] basis_sum_q;
-  logic signed [TotalW-1:0] rest_d_q;
-  logic signed [ShiftedW-1:0] total_q;
+  logic [LowW-1:0] low[BasisMax];
+  logic signed [HighW-1:0] high[BasisMax];
 
-  // the bits below the rounding point only feed the carry
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [TotalW-1:0] total;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic signed [TotalW-1:0] low_rest_q;
+  logic signed [TotalW-1:0] low_pair_a_q;
+  logic signed [TotalW-1:0] low_pair_b_q;
+  logic signed [TotalW-1:0] high_rest_q;
+  logic signed [TotalW-1:0] high_pair_a_q;
+  logic signed [TotalW-1:0] high_pair_b_q;
+  logic signed [TotalW-1:0] low_total_q;
+  logic signed [TotalW-1:0] high_total_q;
+  logic signed [TotalW-1:0] total_q;
+
+  // unused vectors are cleared here, because their words in the store can hold anything
+  always_ff @(posedge clk_i) begin
+    for (int k = 0; k < BasisMax; k++) begin
+      coef_q[CoefW*k+:CoefW] <= use_i[k] ? coef_i[CoefW*k+:CoefW] : '0;
+    end
+    x_q[0] <= x_i;
+    x_q[1] <= x_q[0];
+    x_q[2] <= x_q[1];
+  end
 
   for (genvar k = 0; k < BasisMax; k++) begin : gen_basis
     cfi_wf_mult #(
-        .WidthA(ProjW),
-        .WidthB(CoefW),
-        .ChunkW(CoefW / 3)
+        .WidthA (CoefW),
+        .WidthB (ProjW),
+        .ChunkW (ChunkW),
+        .SplitAt(SplitAt)
     ) u_mult (
-        .clk_i    (clk_i),
-        .a_i      (c_i[k]),
-        .b_i      (coef_i[CoefW*k+:CoefW]),
-        .product_o(product[k])
+        .clk_i (clk_i),
+        .a_i   (coef_q[CoefW*k+:CoefW]),
+        .b_i   (c_i[k]),
+        .low_o (low[k]),
+        .high_o(high[k])
     );
   end
 
+  // S = x * 2^31 + 2^25 - sum of c_k * b_k, kept as high * 2^26 + low
   always_ff @(posedge clk_i) begin
-    use_q[0] <= use_i;
-    x_q[0]   <= x_i;
-    for (int stage = 1; stage < MultStages; stage++) begin
-      use_q[stage] <= use_q[stage-1];
-      x_q[stage]   <= x_q[stage-1];
-    end
+    low_rest_q <= RoundHalf - TotalW'(low[4]);
+    low_pair_a_q <= TotalW'(low[0]) + TotalW'(low[1]);
+    low_pair_b_q <= TotalW'(low[2]) + TotalW'(low[3]);
+    high_rest_q <= (TotalW'(x_q[2]) <<< (SampleShift - SplitAt)) - TotalW'(high[4]);
+    high_pair_a_q <= TotalW'(high[0]) + TotalW'(high[1]);
+    high_pair_b_q <= TotalW'(high[2]) + TotalW'(high[3]);
+
+    low_total_q <= low_rest_q - low_pair_a_q - low_pair_b_q;
+    high_total_q <= high_rest_q - high_pair_a_q - high_pair_b_q;
+
+    total_q <= high_total_q + (low_total_q >>> SplitAt);
   end
 
-  function automatic logic signed [TotalW-1:0] term(logic signed [ProductW-1:0] value,
-                                                    logic enable);
-    return enable ? TotalW'(value) : '0;
-  endfunction
-
-  // adder tree, one level a stage
-  always_ff @(posedge clk_i) begin
-    pair_low_q <= term(
-        product[0], use_q[MultStages-1][0]
-    ) + term(
-        product[1], use_q[MultStages-1][1]
-    );
-    pair_high_q <= term(
-        product[2], use_q[MultStages-1][2]
-    ) + term(
-        product[3], use_q[MultStages-1][3]
-    );
-    rest_q <= ((TotalW'(x_q[MultStages-1]) <<< SampleShift) + RoundHalf) - term(
-        product[4], use_q[MultStages-1][4]
-    );
-
-    basis_sum_q <= pair_low_q + pair_high_q;
-    rest_d_q <= rest_q;
-
-    total_q <= total[TotalW-1:RoundShift];
-  end
-
-  assign total = rest_d_q - basis_sum_q;
-
-  // floor shift and saturation
+  // saturation
   always_comb begin
     if (total_q > FiltMax) begin
       y_o = FiltMax[FiltW-1:0];
