@@ -80,7 +80,21 @@ class cfi_test_coef extends cfi_test_base;
     env.enable();
     send_groups(cfg, 2);
     env.wait_drained();
-    expect_records(5 * 4 * 128);
+
+    // byte strobes: the low byte of every used coefficient rewritten, bits 31:24 and a zero strobe ignored
+    env.disable_block();
+    env.wait_drained();
+    for (int k = 0; k <= 2; k++)
+      for (int n = 0; n < 8; n++) begin
+        bit slverr;
+        env.write(env.coef_addr(0, k, n), $urandom, 4'b1001, slverr);
+        env.write(env.coef_addr(0, k, n), $urandom, 4'b0000, slverr);
+        if (slverr) error("coefficient write refused on a free page");
+      end
+    env.enable();
+    send_groups(cfg, 2);
+    env.wait_drained();
+    expect_records(7 * 4 * 128);
   endtask
 
 endclass
