@@ -45,12 +45,14 @@ Pipeline
 --------
 
 A skid buffer (cfi_skid) registers ``s_ready_o``. Every accepted sample is registered together with the previous
-sample of the stream, and six 24 x 24 products are formed from the pair in two stages, byte products of the
-second factor and then their sum: yi², yq², yi[n]·yi[n-1], yq[n]·yq[n-1], yq[n]·yi[n-1] and yi[n]·yq[n-1]. The
-next stage adds them into the three per-sample terms, with the lag-one terms forced to zero on the ensemble's
-first sample, and the stage after that adds the terms into three 53-bit sums, which restart on the first sample.
-When the ensemble's last sample has been added, the sums enter a four-entry output queue, and a flop stage drives
-``m_beat_o``.
+sample of the stream, one pair of operand registers for each of the six 24 x 24 products: yi², yq²,
+yi[n]·yi[n-1], yq[n]·yq[n-1], yq[n]·yi[n-1] and yi[n]·yq[n-1]. A product takes two stages, the first forming
+the first factor times four 6-bit pieces of the second, the second adding them separately below and above bit
+24, so that no carry crosses bit 24. The next stage adds the products into the three per-sample terms, half by
+half, with the lag-one terms forced to zero on the ensemble's first sample, and the stage after that adds the
+terms into the ensemble sums, also half by half (33 bits each), restarting on the first sample. When the
+ensemble's last sample has been added, each sum is joined as (high + floor(low/2^24))·2^24 + (low mod 2^24)
+on its way into a four-entry output queue, and a flop stage drives ``m_beat_o``.
 
 .. list-table:: Stage timing, in cycles after a sample is accepted
    :header-rows: 1
@@ -58,15 +60,15 @@ When the ensemble's last sample has been added, the sums enter a four-entry outp
    * - Cycle
      - Step
    * - 1
-     - sample and previous sample registered
+     - operand pairs registered
    * - 2
-     - partial products
+     - piece products
    * - 3
-     - products
+     - product halves
    * - 4
      - per-sample terms
    * - 5
-     - sums, the last sample's sums enter the output queue
+     - sums, joined into the output queue after the last sample
 
 The unit takes one sample a cycle while its output is free. It accepts a beat that ends an ensemble, or a
 token, only while it holds a credit for a place in the output queue, and the other beats without one. Four

@@ -132,20 +132,25 @@ read by the subtraction pass. The group context (E, order, page) is taken from t
 first beat and kept in the writer, so every sample carries its own E, order and page down the pipeline.
 
 The projection pass presents the coefficient address from a register in the cycle after the sample is accepted.
-The ten 16 x 24 products (I and Q for five vectors) take two stages. The first forms the products of x with the
-three bytes of b_k (the top byte signed, the others unsigned), and the second adds them. The accumulators are 46
-bits wide and are seeded with the rounding half 2^12 on the ensemble's first sample, so the rounding of c_k needs
-no adder. When the last sample has been added, c_k is saturated and written to the slot's own coefficient
-register (3 slots x 10 x 28 bits). Vectors above the order are forced to zero there.
+The returned coefficient row and the sample are registered, and the ten 16 x 24 products (I and Q for five
+vectors) take two stages. The first forms the products of x with the three bytes of b_k (the top byte signed,
+the others unsigned). The second adds them, separately below and above bit 20, so that no carry crosses bit 20
+and each sum stays short. The accumulators keep the two halves of P_k (27 bits each), the lower one seeded with
+the rounding half 2^12 on the ensemble's first sample. When the last sample has been added, c_k =
+sat28(high·2^7 + floor(low/2^13)) is written to the slot's own coefficient register (3 slots x 10 x 28 bits).
+Vectors above the order are forced to zero there.
 
 When an ensemble's last sample reaches the coefficient data stage, its descriptor (slot, E, order, page, markers,
 group end) enters an eight-entry ensemble queue. The subtraction sequencer takes the head of the queue and issues
 one sample a cycle, and takes the next descriptor on the same edge as the last sample of the current one, so
 consecutive ensembles leave without a gap. The subtraction pass presents its coefficient address and reads the
-sample from the buffer in the same cycle, loads the slot's coefficients into a working register as the ensemble's
-first sample passes, forms the ten c x 24 products in two stages (c times each byte of b_k, then their sum), adds
-the products and x[n]·2^31 + 2^25 in a three-level adder tree with one level a stage, and saturates y[n] from the
-upper bits of the sum.
+sample from the buffer in the same cycle. When the coefficient row returns, the slot's coefficients are loaded
+into a working register on the ensemble's first sample, and the row is registered with the vectors above the
+order cleared, because their words in the store can hold any value. Each c_k·b_k[n] is formed in two stages as
+b_k[n] times four 7-bit pieces of c_k, summed separately below and above bit 26, the rounding point of y. The
+adder tree sums the lower halves and the upper halves of x[n]·2^31 + 2^25 and the five negated products in two
+levels, and its third level adds the carries of the lower sum, floor(low/2^26), to the upper sum. The result is
+floor((S[n] + 2^25)/2^26) exactly, and y[n] is its saturation.
 
 .. list-table:: Stage timing, in cycles after the writer accepts the sample (projection) or the sequencer
    issues it (subtraction)
@@ -159,31 +164,34 @@ upper bits of the sum.
      - coefficient address, buffer read
    * - 2
      -
-     - buffer data registered, coefficients loaded on the first sample
+     - buffer data registered
    * - 3
      - coefficient data, descriptor of the last sample enters the ensemble queue
      - coefficient data, page release decided for a group's last sample or a token
    * - 4
-     - partial products
-     - partial products
+     - coefficient row and sample registered
+     - coefficient row registered, working coefficients loaded on the first sample
    * - 5
-     - products
-     - products
+     - byte products
+     - piece products
    * - 6
+     - product halves
+     - product halves
+   * - 7
      - accumulators
      - adder tree level 1
-   * - 7
+   * - 8
      - c_k held in the slot register
      - adder tree level 2
-   * - 8
+   * - 9
      -
      - adder tree level 3, y[n] enters the output queue
 
 The projection latency is 6 cycles, counted from the cycle in which the writer accepts an ensemble's last
 sample to the cycle in which the subtraction pass presents the address of that ensemble's first sample. With
 the sequencer idle, the descriptor is visible in the queue 4 cycles after the last sample is accepted, the
-sequencer takes it in the next cycle and issues the first sample in the cycle after that. The coefficient
-working register is loaded one cycle after c_k has been written, so the two passes need no handshake beyond
+sequencer takes it in the next cycle and issues the first sample in the cycle after that. The working register
+takes c_k in the first cycle in which the slot register holds it, so the two passes need no handshake beyond
 the queue.
 
 Buffer slots
@@ -205,7 +213,7 @@ Flow control
 ~~~~~~~~~~~~
 
 The pipeline behind the writer never stalls. The subtraction sequencer issues a sample only while it holds a
-credit for a place in the twelve-entry output queue, which covers the nine cycles from issue to the queue and
+credit for a place in the sixteen-entry output queue, which covers the ten cycles from issue to the queue and
 the round trip of the credit. The output queue feeds a flop stage that drives ``m_valid_o`` and ``m_beat_o``,
 and ``m_ready_i`` reaches nothing but the output stage, the credit counter and the queue, so there is no
 combinational path from ``m_ready_i`` to ``s_ready_o``.
@@ -284,6 +292,7 @@ Resources
 ---------
 
 The filter has twenty multipliers: ten 16 x 24 in the projection pass and ten 28 x 24 in the subtraction
-pass, each in two stages. The flops in arrays are the ensemble buffer (3,072 bits), the slot coefficients
-(840 bits), the working coefficients (280 bits), the output queue (12 x 56 bits) and the context queue
-(4 contexts).
+pass, each in two stages after its registered inputs. The flops in arrays are the ensemble buffer (3,072
+bits), the slot coefficients (840 bits), the working coefficients (560 bits), the registered coefficient rows
+(one for the projection pass and one for each component of the subtraction pass, 3 x 120 bits), the output
+queue (16 x 56 bits) and the context queue (4 contexts).
