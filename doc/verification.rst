@@ -34,8 +34,8 @@ runs the same environment and differs only in the stimulus it queues and the kno
    * - APB driver
      - Zero-wait APB4 transfers with random PPROT, using the register offsets of the shared package.
    * - Memory model
-     - AXI4 write slave with random AWREADY and WREADY, random or fixed B delays, a full hold, and SLVERR or
-       DECERR injection. It checks the AW fields, 16-byte alignment, burst length, 4 KB crossings, WLAST,
+     - AXI4 write slave with random AWREADY and WREADY, random or fixed B delays, a full hold, and SLVERR,
+       DECERR or EXOKAY injection (each counts as an error). It checks the AW fields, 16-byte alignment, burst length, 4 KB crossings, WLAST,
        split records in WSTRB, payload stability under stall, WVALID inside a burst, the limit of eight
        outstanding bursts and the reset values, and pairs W beats with their AW even when the data leads.
    * - Monitor
@@ -158,7 +158,7 @@ Every test runs from a fixed seed with assertions on. ``make test TESTS=top_`` r
      - Random AWREADY and WREADY, slow B responses and a 15,000-cycle hold that must reach TREADY. No record
        lost.
    * - ``top_axi_errors``
-     - SLVERR and DECERR on 30% of bursts. AXI_ERRORS and the AXI bit, records unchanged.
+     - SLVERR, DECERR and EXOKAY on 30% of bursts. AXI_ERRORS and the AXI bit, records unchanged.
    * - ``top_registers``
      - Every register's reset value and read-back with byte strobes, unmapped addresses and the unused vectors
        of the coefficient window, thirteen illegal commits, the largest legal set, a sweep of the edge on which

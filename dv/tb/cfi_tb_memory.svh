@@ -122,7 +122,11 @@ class cfi_axi_memory;
         response.due = cycle + $urandom_range(b_delay_min, b_delay_max);
         response.resp = RespOkay;
         if (error_percent > 0 && $urandom_range(0, 99) < error_percent)
-          response.resp = $urandom_range(0, 1) ? RespSlverr : RespDecerr;
+          case ($urandom_range(0, 2))
+            0: response.resp = RespSlverr;
+            1: response.resp = RespDecerr;
+            default: response.resp = RespExokay;
+          endcase
         response.id = aw.id;
         b_queue.push_back(response);
         bursts_done++;
