@@ -414,11 +414,19 @@ module cfi_corner_turn
   `CFI_ASSERT(CtOutMarksKnown, m_valid_o |-> !$isunknown(m_beat_o.mark))
   `CFI_ASSERT(CtOutDataKnown, m_valid_o && !m_beat_o.mark.token |-> !$isunknown(m_beat_o.iq))
 
+  // the release order is tracked for the checks, in simulation and in the proofs
 `ifndef SYNTHESIS
-  // groups leave in the order they were released, each once
-  logic [31:0] released_q;
-  logic [31:0] started_q;
-  logic [31:0] bank_seq_q [Banks];
+  `define CFI_CT_CHECKS
+`elsif FORMAL
+  `define CFI_CT_CHECKS
+`endif
+
+`ifdef CFI_CT_CHECKS
+  // groups are read in the order they were released, each once
+  localparam int unsigned SeqW = 4;
+  logic [SeqW-1:0] released_q;
+  logic [SeqW-1:0] started_q;
+  logic [SeqW-1:0] bank_seq_q [Banks];
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       released_q <= '0;
@@ -434,8 +442,72 @@ module cfi_corner_turn
       end
     end
   end
-  `CFI_ASSERT(CtReadInOrder, start_group |-> bank_seq_q[queue_head.bank] == started_q)
-  `CFI_ASSERT(CtReadNotAhead, started_q <= released_q)
 `endif
+
+`ifdef CFI_CT_CHECKS
+  logic [SeqW-1:0] readable_count;
+  assign readable_count = SeqW'(readable_q[0]) + SeqW'(readable_q[1]);
+`endif
+
+`ifndef SYNTHESIS
+  `CFI_ASSERT(CtReadInOrder, start_group |-> bank_seq_q[queue_head.bank] == started_q)
+  `CFI_ASSERT(CtReadNotAhead, released_q - started_q <= SeqW'(Banks))
+  `CFI_ASSERT(CtReadableCount, readable_count == released_q - started_q + SeqW'(active_q))
+  `CFI_ASSERT(CtWriteBankOrder, write_bank_q == released_q[0])
+  `CFI_ASSERT(CtReadBankOrder, active_q |-> read_bank_q != started_q[0])
+  `CFI_ASSERT(CtHeadBankOrder,
+              !queue_empty && !queue_head.ctx.dropped |-> queue_head.bank == started_q[0])
+  `CFI_ASSERT(CtActiveOwned, active_q |-> readable_q[read_bank_q])
+`endif
+
+`ifdef FORMAL
+  // the same properties in the one-expression form that the proof flow reads
+  FormalWriteOwnBank :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!write_i || !readable_q[write_bank_q]));
+  FormalReadReleasedBank :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!read || readable_q[read_bank]));
+  FormalOneSidePerBank :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (!(write_i && read && (write_bank_q == read_bank))));
+  FormalPortOneSide :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ((port_req_q & port_we_q) == port_we_q));
+  FormalReleaseWithDesc :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (write_release == (desc_valid_i && !desc_ctx_i.dropped)));
+  FormalGoodHeadReleased :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (queue_empty || queue_head.ctx.dropped || readable_q[queue_head.bank]));
+  FormalReadInOrder :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (!start_group || (bank_seq_q[queue_head.bank] == started_q)));
+  FormalReadNotAhead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (released_q - started_q <= SeqW'(Banks)));
+  FormalQueueRoom :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!desc_valid_i || !queue_full));
+  FormalOutRoom :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!pipe_valid_q[2] || !out_full || out_pop));
+  FormalCtxRoom :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!ctx_push || !ctx_full));
+
+  // invariants that close the induction
+  FormalCreditCount :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (credit_q == CreditW'(out_count) + CreditW'(pipe_valid_q[0])
+                                + CreditW'(pipe_valid_q[1]) + CreditW'(pipe_valid_q[2])));
+  FormalReadableCount :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (readable_count == released_q - started_q + SeqW'(active_q)));
+  FormalWriteBankOrder :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (write_bank_q == released_q[0]));
+  FormalReadBankOrder :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!active_q || (read_bank_q != started_q[0])));
+  FormalHeadBankOrder :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (queue_empty || queue_head.ctx.dropped || (queue_head.bank == started_q[0])));
+  FormalActiveOwned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!active_q || readable_q[read_bank_q]));
+`endif
+
+  `undef CFI_CT_CHECKS
 
 endmodule
