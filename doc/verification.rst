@@ -48,6 +48,10 @@ runs the same environment and differs only in the stimulus it queues and the kno
      - Fails the test after a cycle limit (``+watchdog=N``, default 2,000,000) and when a drain makes no
        progress.
 
+The same testbench builds in Verilator 5.052 for the coverage run. Its knobs are plusargs (``+test``,
+``+case``, sizes such as ``+max_samples``, and the memory and gap percentages), so a test line means the same
+in both simulators.
+
 A test ends by waiting for the block to drain, reading every status register and counter against the model,
 checking both interrupt outputs, and printing ``TEST PASSED`` or ``TEST FAILED``. Any mismatch, assertion or
 watchdog expiry fails it.
@@ -172,7 +176,9 @@ Every test runs from a fixed seed with assertions on. ``make test TESTS=top_`` r
      - Random rounds of configuration, basis, malformed and good groups, stream gaps, memory delays and errors,
        with commits pending under traffic, commits while disabled, aborts and resets. Beside the stimulus, a
        register process reads registers, writes thresholds, IRQ_ENABLE, W1C and counter clears, refused
-       coefficient writes to the active page, unmapped and zero-strobe writes.
+       coefficient writes to the active page, unmapped and zero-strobe writes. ``top_random_slow_memory``
+       holds AWREADY at 5% and WREADY at 10% with B delays up to 200 cycles, and ``top_random_gaps`` leaves
+       gaps before 90% of the beats.
    * - ``*_random_init``
      - The smoke, reset and random tests from a random start state of the design (``+random_init=N``). The
        testbench fails such a run when the design starts unknown.

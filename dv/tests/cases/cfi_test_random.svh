@@ -78,11 +78,11 @@ class cfi_test_random extends cfi_test_base;
     random_cfg = new();
     page = 1;
     rounds = arg("rounds", 4);
-    env.stream.gap_percent = $urandom_range(0, 30);
-    env.memory.aw_ready_percent = $urandom_range(30, 100);
-    env.memory.w_ready_percent = $urandom_range(30, 100);
-    env.memory.b_delay_max = $urandom_range(0, 60);
-    env.memory.error_percent = $urandom_range(0, 1) * 5;
+    env.stream.gap_percent = arg("gaps", $urandom_range(0, 30));
+    env.memory.aw_ready_percent = arg("aw_ready", $urandom_range(30, 100));
+    env.memory.w_ready_percent = arg("w_ready", $urandom_range(30, 100));
+    env.memory.b_delay_max = arg("b_delay", $urandom_range(0, 60));
+    env.memory.error_percent = arg("errors", $urandom_range(0, 1) * 5);
     $display("random: gaps %0d%%, AWREADY %0d%%, WREADY %0d%%, B delay up to %0d, errors %0d%%",
              env.stream.gap_percent, env.memory.aw_ready_percent, env.memory.w_ready_percent,
              env.memory.b_delay_max, env.memory.error_percent);
