@@ -35,15 +35,17 @@ runs the same environment and differs only in the stimulus it queues and the kno
      - Zero-wait APB4 transfers with random PPROT, using the register offsets of the shared package.
    * - Memory model
      - AXI4 write slave with random AWREADY and WREADY, random or fixed B delays, a full hold, and SLVERR,
-       DECERR or EXOKAY injection (each counts as an error). It checks the AW fields, 16-byte alignment, burst length, 4 KB crossings, WLAST,
-       split records in WSTRB, payload stability under stall, WVALID inside a burst, the limit of eight
-       outstanding bursts and the reset values, and pairs W beats with their AW even when the data leads.
+       DECERR or EXOKAY injection (each counts as an error). It checks the AW fields, 16-byte alignment,
+       burst length, 4 KB crossings, WLAST, split records in WSTRB, payload stability under stall, WVALID
+       inside a burst, the limit of eight outstanding bursts and the reset values, and pairs W beats with
+       their AW even when the data leads.
    * - Monitor
      - Feeds the model with every accepted beat and every completed APB access in clock order, and checks
        every APB read against the model.
    * - Scoreboard
      - Compares every record (address and value) and every burst (address and length) with the model, in
-       order, and reports what is left over at the end.
+       order, and reports what is left over at the end. This checks that every gate and beam of every
+       accepted group yields exactly one record, in order.
    * - Watchdog
      - Fails the test after a cycle limit (``+watchdog=N``, default 2,000,000) and when a drain makes no
        progress.
