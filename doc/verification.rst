@@ -181,6 +181,9 @@ Every test runs from a fixed seed with assertions on. ``make test TESTS=top_`` r
        coefficient writes to the active page, unmapped and zero-strobe writes. ``top_random_slow_memory``
        holds AWREADY at 5% and WREADY at 10% with B delays up to 200 cycles, and ``top_random_gaps`` leaves
        gaps before 90% of the beats.
+   * - ``*_bp``
+     - The cut-short commit boundary, abort, last-slot and reset tests again with AWREADY at 20%, WREADY at
+       30%, B delays up to 100 cycles and stream gaps before 10% of the beats.
    * - ``*_random_init``
      - The smoke, reset and random tests from a random start state of the design (``+random_init=N``). The
        testbench fails such a run when the design starts unknown.

@@ -39,6 +39,12 @@ class cfi_env;
     drain_limit = 400000;
     if ($value$plusargs("watchdog=%d", watchdog_limit)) $display("watchdog at %0d cycles", watchdog_limit);
     if ($test$plusargs("verbose")) model.verbose = 1;
+
+    // memory and stream behaviour for any test
+    void'($value$plusargs("aw_ready=%d", memory.aw_ready_percent));
+    void'($value$plusargs("w_ready=%d", memory.w_ready_percent));
+    void'($value$plusargs("b_delay=%d", memory.b_delay_max));
+    void'($value$plusargs("gaps=%d", stream.gap_percent));
   endfunction
 
   function void error(string text);
