@@ -38,6 +38,7 @@ class cfi_apb_driver;
     forever begin
       @(posedge vif.clk);
       if (vif.pready === 1'b1) break;
+      if (waited == 0) cfi_tb_report::error($sformatf("apb: wait state on %03h, PREADY must be high", addr));
       waited++;
       if (waited == wait_limit) cfi_tb_report::error($sformatf("apb: PREADY low for %0d cycles", waited));
     end
