@@ -45,7 +45,7 @@ class cfi_test_axi extends cfi_test_base;
         env.wait_drained();
         expect_records(6 * 4 * 128);
       end
-      // SLVERR and DECERR responses are counted and change nothing else
+      // error responses are counted and change nothing else
       "errors": begin
         cfg = cfi_tb_cfg::fixed(4, 1, 64, 4, 2, 3, 2);
         env.memory.error_percent = 30;
