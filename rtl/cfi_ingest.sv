@@ -359,6 +359,9 @@ module cfi_ingest
   assign expected_addr = 32'(firing_q) * 32'(cfg_q.gates) * 32'(cfg_q.beams)
                          + 32'(gate_q) * 32'(cfg_q.beams) + 32'(beam_q);
   `CFI_ASSERT(IngestAddrCounter, in_group_q |-> 32'(addr_q) == expected_addr)
+  `CFI_ASSERT(
+      IngestAddrInGroup,
+      write_o |-> 32'(write_addr_o) < 32'(cfg_q.ensemble) * 32'(cfg_q.gates) * 32'(cfg_q.beams))
 
   // one page hold for every descriptor, holds lead pushes by the open group only
   logic [31:0] holds_q;
