@@ -135,7 +135,9 @@ Every test runs from a fixed seed with assertions on. ``make test TESTS=top_`` r
    * - ``top_abort``
      - A group cut short mid-firing with nothing behind it, STATUS shows the frame open, a pending commit, then
        ENABLE cleared. The accepted lines are written, DONE and ABORTED set, the next frame starts at slot 0
-       with the new set. Also an abort between slots and with no frame open.
+       with the new set. Also an abort between slots and with no frame open, and an abort while the input is
+       held inside a group behind a full descriptor queue of dropped-slot tokens, with ENABLE set again at
+       once.
    * - ``top_coef``
      - Coefficient writes refused with PSLVERR for the active page and for a page held by groups waiting in
        the corner turn behind a held memory, with ENABLE set and clear, and STATUS showing the held page. Accepted

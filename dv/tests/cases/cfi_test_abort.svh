@@ -76,6 +76,41 @@ class cfi_test_abort extends cfi_test_base;
     env.disable_block();
     env.wait_drained();
     if (env.model.frames_aborted != 2) error($sformatf("%0d aborted frames, 2 expected", env.model.frames_aborted));
+
+    // behind a held memory, single-beat groups fill the descriptor queue with dropped-slot tokens, so the abort
+    // has to wait for room, and ENABLE is set again at once
+    cfg_b.gates = 256;
+    cfg_b.beams = 8;
+    cfg_b.groups = 8;
+    cfg_b.line_pitch = 1024;
+    env.program_cfg(cfg_b);
+    env.commit();
+    env.memory.stall = 1;
+    env.enable();
+    send_groups(cfg_b, 1);
+    begin
+      cfi_tb_group starts;
+      int held;
+      starts = new();
+      repeat (200) starts.beats.push_back('{tuser: 2'b10, tdata: $urandom});
+      env.send(starts);
+      held = 0;
+      while (held < 300) begin
+        env.wait_cycles(1);
+        if (env.axis_vif.tvalid === 1'b1 && env.axis_vif.tready === 1'b0) held++;
+        else held = 0;
+      end
+    end
+    $display("abort: input held at frame %0d slot %0d, group open %b", env.model.frame.index, env.model.slot,
+             env.model.in_group);
+    if (!env.model.frame_open || !env.model.in_group) error("the input did not stall inside an open group");
+    env.disable_block();
+    env.enable();
+    env.wait_cycles(200);
+    env.memory.stall = 0;
+    env.disable_block_when_idle();
+    env.wait_drained();
+    if (env.model.frames_aborted < 3) error("no frame was aborted behind the held memory");
   endtask
 
 endclass
