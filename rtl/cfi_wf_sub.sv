@@ -12,7 +12,7 @@ module cfi_wf_sub
     output logic signed [   FiltW-1:0]            y_o
 );
 
-  localparam int unsigned ChunkW = 7;
+  localparam int unsigned ChunkW = 4;
   localparam int unsigned SampleShift = ProjFrac + CoefFrac;
   localparam int unsigned SplitAt = SampleShift - FiltFrac;
   localparam int unsigned Chunks = (ProjW + ChunkW - 1) / ChunkW;
