@@ -46,13 +46,13 @@ Pipeline
 
 A skid buffer (cfi_skid) registers ``s_ready_o``. Every accepted sample is registered together with the previous
 sample of the stream, one pair of operand registers for each of the six 24 x 24 products: yi², yq²,
-yi[n]·yi[n-1], yq[n]·yq[n-1], yq[n]·yi[n-1] and yi[n]·yq[n-1]. A product takes two stages, the first forming
-the first factor times four 6-bit pieces of the second, the second adding them separately below and above bit
-24, so that no carry crosses bit 24. The next stage adds the products into the three per-sample terms, half by
-half, with the lag-one terms forced to zero on the ensemble's first sample, and the stage after that adds the
-terms into the ensemble sums, also half by half (33 bits each), restarting on the first sample. When the
-ensemble's last sample has been added, each sum is joined as (high + floor(low/2^24))·2^24 + (low mod 2^24)
-on its way into a four-entry output queue, and a flop stage drives ``m_beat_o``.
+yi[n]·yi[n-1], yq[n]·yq[n-1], yq[n]·yi[n-1] and yi[n]·yq[n-1]. A product takes two stages, the first forming the
+first factor times six 4-bit pieces of the second, the second adding them separately below and above bit 24, so
+that no carry crosses bit 24. The next stage adds the products into the three per-sample terms, half by half,
+with the lag-one terms forced to zero on the ensemble's first sample, and the stage after that adds the terms
+into the ensemble sums, also half by half (33 bits each), restarting on the first sample. When the ensemble's
+last sample has been added, each sum is joined as (high + floor(low/2^24))·2^24 + (low mod 2^24) on its way into
+a four-entry output queue, and a flop stage drives ``m_beat_o``.
 
 .. list-table:: Stage timing, in cycles after a sample is accepted
    :header-rows: 1

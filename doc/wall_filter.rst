@@ -147,7 +147,7 @@ consecutive ensembles leave without a gap. The subtraction pass presents its coe
 sample from the buffer in the same cycle. When the coefficient row returns, the slot's coefficients are loaded
 into a working register on the ensemble's first sample, and the row is registered with the vectors above the
 order cleared, because their words in the store can hold any value. Each c_k·b_k[n] is formed in two stages as
-b_k[n] times four 7-bit pieces of c_k, summed separately below and above bit 26, the rounding point of y. The
+b_k[n] times seven 4-bit pieces of c_k, summed separately below and above bit 26, the rounding point of y. The
 adder tree sums the lower halves and the upper halves of x[n]·2^31 + 2^25 and the five negated products in two
 levels, and its third level adds the carries of the lower sum, floor(low/2^26), to the upper sum. The result is
 floor((S[n] + 2^25)/2^26) exactly, and y[n] is its saturation.
