@@ -181,8 +181,8 @@ Every test runs from a fixed seed with assertions on. ``make test TESTS=top_`` r
        with commits pending under traffic, commits while disabled, aborts and resets. Beside the stimulus, a
        register process reads registers, writes thresholds, IRQ_ENABLE, W1C and counter clears, refused
        coefficient writes to the active page, unmapped and zero-strobe writes. ``top_random_slow_memory``
-       holds AWREADY at 5% and WREADY at 10% with B delays up to 200 cycles, and ``top_random_gaps`` leaves
-       gaps before 90% of the beats.
+       holds AWREADY at 5% and WREADY at 10% with B delays up to 200 cycles, ``top_random_gaps`` leaves
+       gaps before 90% of the beats, and ``top_random_soak_*`` run twelve rounds at full group sizes.
    * - ``*_bp``
      - The cut-short commit boundary, abort, last-slot and reset tests again with AWREADY at 20%, WREADY at
        30%, B delays up to 100 cycles and stream gaps before 10% of the beats.
