@@ -417,6 +417,8 @@ module cfi_postproc
   `CFI_ASSERT(InGateInsideLine,
               in_take && !in_beat.mark.first_gate && !in_beat.mark.token |-> in_line_q)
   `CFI_ASSERT(InTokenBetweenLines, in_take && in_beat.mark.token |-> !in_line_q)
+  `CFI_ASSERT(InTokenAlone,
+              in_take && in_beat.mark.token |-> !in_beat.mark.first_gate && !in_beat.mark.last_gate)
   `CFI_ASSERT(
       InLineLength,
       in_take && in_beat.mark.last_gate && !in_beat.mark.token |-> 32'(gate) + 1 == 32'(gates))
