@@ -20,6 +20,16 @@ class cfi_test_registers extends cfi_test_base;
       env.write(offset, 32'h0, 4'b0000, slverr);
       env.read(offset, data);
     end
+    // strobes on the control registers, and a counter cleared with no strobe at all
+    env.write(RegControl, 32'h3, 4'b1110, slverr);
+    env.read(RegControl, data);
+    env.write(RegIrqEnable, 32'h3F, 4'b0000, slverr);
+    env.read(RegIrqEnable, data);
+    env.write(RegIrqEnable, 32'h2A, 4'b0001, slverr);
+    env.read(RegIrqEnable, data);
+    env.write(RegIrqStatus, 32'h3F, 4'b0000, slverr);
+    env.write(RegFramesDone, 32'h0, 4'b0000, slverr);
+    env.read(RegFramesDone, data);
     env.write(RegId, 32'hFFFF_FFFF, 4'hF, slverr);
     env.write(RegStatus, 32'hFFFF_FFFF, 4'hF, slverr);
     env.write('h014, 32'h1, 4'hF, slverr);
