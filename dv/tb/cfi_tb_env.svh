@@ -25,7 +25,7 @@ class cfi_env;
     this.axis_vif = axis_vif;
     this.apb_vif = apb_vif;
     this.axi_vif = axi_vif;
-    model = new(40);
+    model = new(TbAxiAddrW);
     scoreboard = new(model);
     coverage = new();
     scoreboard.coverage = coverage;

@@ -3,6 +3,7 @@ package cfi_tb_pkg;
   import cfi_pkg::*;
   import cfi_model_pkg::*;
 
+  localparam int unsigned TbAxiAddrW = 40;
   localparam logic [3:0] TbAxiId = 4'hA;
 
   `include "cfi_tb_util.svh"

@@ -43,7 +43,7 @@ module tb;
   end
 
   cfi_top #(
-    .AxiAddrW(40),
+    .AxiAddrW(TbAxiAddrW),
     .AxiIdW  (4),
     .AxiId   (TbAxiId)
   ) u_dut (
