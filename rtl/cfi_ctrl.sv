@@ -337,7 +337,7 @@ module cfi_ctrl
   always_comb begin
     irq_set = '0;
     irq_set[IrqDone] = frame_done_i;
-    irq_set[IrqAborted] = frame_done_i && frame_aborted_i;
+    irq_set[IrqAborted] = frame_aborted_i;
     irq_set[IrqDropped] = group_dropped_i;
     irq_set[IrqConfig] = refuse;
     irq_set[IrqCoef] = coef_refused;
@@ -438,5 +438,6 @@ module cfi_ctrl
   `CFI_ASSERT(PageHoldKnown, page_hold_i |-> !$isunknown(page_hold_page_i))
   `CFI_ASSERT(PageReleaseKnown, page_release_i |-> !$isunknown(page_release_page_i))
   `CFI_ASSERT(CoefWriteOnlyFreePage, coef_write |-> !page_in_use[coef_page])
+  `CFI_ASSERT(AbortedWithDone, frame_aborted_i |-> frame_done_i)
 
 endmodule
