@@ -112,9 +112,9 @@ rule prevents for any page the filter is reading. The contents are not reset.
 Interrupts and counters
 -----------------------
 
-IRQ_STATUS bits are set by one-cycle events from the units: ``frame_done_i`` sets DONE, and together with
-``frame_aborted_i`` also ABORTED, ``group_dropped_i`` sets DROPPED, a refused commit sets CONFIG, a refused
-coefficient write sets COEF and ``axi_error_i`` sets AXI. A W1C write clears the bits set in byte 0 of its
+IRQ_STATUS bits are set by one-cycle events from the units: ``frame_done_i`` sets DONE, ``frame_aborted_i``
+(which the writer raises only together with ``frame_done_i``) sets ABORTED, ``group_dropped_i`` sets DROPPED,
+a refused commit sets CONFIG, a refused coefficient write sets COEF and ``axi_error_i`` sets AXI. A W1C write clears the bits set in byte 0 of its
 data, and an event on the same edge wins. The interrupt outputs are the AND of the status and enable
 registers.
 
@@ -127,6 +127,7 @@ Assertions
 
 The unit checks the APB protocol at its port (PENABLE only with PSEL, setup followed by access, address and
 write data stable through the access, no wait state) and that its responses are known. It checks that
-``commit_apply_i`` arrives only while ``commit_pending_o`` and ENABLE are high, that every applied set and the
+``commit_apply_i`` arrives only while ``commit_pending_o`` and ENABLE are high, that ``frame_aborted_i`` comes
+only with ``frame_done_i``, that every applied set and the
 active set pass the legality check, that no page count overflows or underflows, that a coefficient write
 reaches the store only for a free page, and that every counter saturates and never steps by more than one.
