@@ -85,7 +85,8 @@ The specification leaves three things open at the transaction level, and the mod
   drained. After a clear under traffic, GROUPS_ACCEPTED, GROUPS_DROPPED and BEATS_DISCARDED may read up to four
   more than the model, and FRAMES_DONE, FLASH_LINES and AXI_ERRORS (which the model counts when a frame closes
   at the input, ahead of the writer) are not checked until the next quiet read. In both cases the model takes
-  the read value. Only the random tests clear counters under traffic.
+  the read value. A W1C of IRQ_STATUS under traffic likewise leaves the bits it clears open until the next
+  quiet read. Only the random tests clear counters or status bits under traffic.
 * Whether a page is still held by a group in flight. A coefficient write is checked against the model when
   the page is in use by ENABLE and the active or pending set, or when it is free because the block has drained
   or no group has captured it. Otherwise the model follows PSLVERR, and the directed test asserts the outcome

@@ -12,6 +12,7 @@ class cfi_system_model;
   logic [IrqW-1:0] irq_enable;
   longint unsigned counters[NumCounters];
   int counter_slack[NumCounters];
+  logic [IrqW-1:0] irq_open;
   int coef_image[CoefPages][BasisMax][EnsMax];
 
   // ingest
@@ -72,6 +73,7 @@ class cfi_system_model;
     irq_enable = '0;
     foreach (counters[i]) counters[i] = 0;
     foreach (counter_slack[i]) counter_slack[i] = 0;
+    irq_open = '0;
     frame_open = 0;
     slot = 0;
     in_group = 0;
@@ -331,8 +333,13 @@ class cfi_system_model;
       check_pending();
       return 0;
     end
+    // status bits are set a few cycles after their event, and DONE only when the writer is through, so a
+    // W1C under traffic leaves the bits it clears open until the next quiet read
     if (offset == RegIrqStatus) begin
-      if (strb[0]) irq_status &= ~data[IrqW-1:0];
+      if (strb[0]) begin
+        irq_status &= ~data[IrqW-1:0];
+        if (!drained) irq_open |= data[IrqW-1:0];
+      end
       return 0;
     end
     if (offset == RegIrqEnable) begin
@@ -412,6 +419,7 @@ class cfi_system_model;
     if (offset == RegIrqStatus) begin
       value[IrqW-1:0] = irq_status;
       if (!drained) mask = 32'hFFFF_FFFF & ~32'h0000_0027;
+      mask[IrqW-1:0] = mask[IrqW-1:0] & ~irq_open;
       return value;
     end
     if (offset == RegIrqEnable) return 32'(irq_enable);

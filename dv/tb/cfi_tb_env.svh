@@ -96,6 +96,12 @@ class cfi_env;
       model.counter_slack[index] = 0;
       expected = data;
     end
+    if ((addr & ~3) == RegIrqStatus && model.drained && model.irq_open != 0) begin
+      $display("IRQ_STATUS read %02h, model %02h, bits %02h taken after a W1C under traffic", data[IrqW-1:0],
+               model.irq_status, model.irq_open);
+      model.irq_status = (model.irq_status & ~model.irq_open) | (data[IrqW-1:0] & model.irq_open);
+      model.irq_open = '0;
+    end
     if (((data ^ expected) & mask) != 0 || $isunknown(data & mask))
       error($sformatf("apb read %03h: expected %08h (mask %08h), seen %08h", addr, expected, mask, data));
     if (slverr != expected_slverr)
