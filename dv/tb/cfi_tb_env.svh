@@ -125,6 +125,7 @@ class cfi_env;
         continue;
       end
       if ($isunknown(axis_vif.tready)) error("TREADY unknown");
+      if (!model.enable && axis_vif.tready === 1'b1) error("TREADY high while ENABLE is 0");
       if ($isunknown(apb_vif.irq_done) || $isunknown(apb_vif.irq_error)) error("interrupt unknown");
       apb_done = apb_vif.psel === 1'b1 && apb_vif.penable === 1'b1 && apb_vif.pready === 1'b1;
       if (apb_done && !apb_vif.pwrite) check_read(apb_vif.paddr, apb_vif.prdata, apb_vif.pslverr);
