@@ -98,8 +98,11 @@ class cfi_tb_coverage;
       bins last_slot = {2};
     }
     cp_zero_gap: coverpoint zero_gap;
+    // a missing firing start can only fall on a firing boundary, never on the first or last beats
     x_fault_place: cross cp_kind, cp_place {
       ignore_bins others = !binsof(cp_kind) intersect {EventEarlyFiring, EventMissingFiring, EventCutShort};
+      ignore_bins missing_ends = binsof(cp_kind) intersect {EventMissingFiring} &&
+          binsof(cp_place) intersect {0, 2};
     }
     x_fault_slot: cross cp_kind, cp_slot {
       ignore_bins others = !binsof(cp_kind) intersect {EventEarlyFiring, EventMissingFiring, EventCutShort};
