@@ -78,6 +78,7 @@ virtual class cfi_test_base;
 
   task check_stalls(string label, longint limit = 0);
     $display("throughput: %s stalls=%0d", label, env.stream.stalls);
+    $display("stall limit: %0d cycles", limit);
     if (env.stream.stalls > limit)
       error($sformatf("throughput: %s stalled %0d cycles, limit %0d", label, env.stream.stalls, limit));
   endtask
