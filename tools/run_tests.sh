@@ -40,8 +40,9 @@ run_one() {
 }
 export -f run_one
 
-grep -v '^\s*#' "$list" | grep -v '^\s*$' | { if [ -n "$filter" ]; then grep -E "^\S*($filter)"; else cat; fi; } \
-  | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ | tee "$summary"
+# the optional filter is a regular expression matched against the test name
+grep -v '^\s*#' "$list" | grep -v '^\s*$' | awk -v filter="$filter" 'filter == "" || $1 ~ filter' \
+  | xargs -r -P "$jobs" -L 1 bash -c 'run_one "$@"' _ | tee "$summary"
 
 pass=$(grep -c '^PASS ' "$summary")
 fail=$(grep -c '^FAIL ' "$summary")
