@@ -28,11 +28,15 @@ APB slave
 
 The slave has no wait states. ``pready_o`` comes from a register that is cleared by reset and set on the
 first clock edge after reset ends, so it is low in reset and high in every access phase after that. An access
-takes effect on the clock edge that ends its access phase. Read data and ``pslverr_o`` are decoded from
-``paddr_i`` in the access phase without a register, so a read returns the register contents of that cycle.
-``prdata_o`` is zero outside read access phases.
+takes effect on the clock edge that ends its access phase.
 
-The decode uses address bits 11 to 2, so ``paddr_i[1:0]`` is ignored. ``pprot_i`` is ignored. A write to a
+Address bits 11 to 2 are registered on the edge that ends the setup phase, and the access phase decodes the
+registered word address. This keeps the port input out of the paths into the counters and the shadow set. It
+relies on ``paddr_i`` being stable from setup to access, which the APB protocol requires and an assertion
+checks. Read data and ``pslverr_o`` are not registered, so a read returns the register contents of the access
+phase. ``prdata_o`` is zero outside read access phases.
+
+The decode ignores ``paddr_i[1:0]``. ``pprot_i`` is ignored. A write to a
 read-only register (ID, STATUS) is ignored and completes without an error. In the coefficient window,
 addresses with a vector number of 5 to 7 are unmapped and complete with ``pslverr_o`` set. Every writable
 field is written through ``pstrb_i``. The read value of a register is merged with the written bytes, so

@@ -90,18 +90,24 @@ module cfi_ctrl
   logic access;
   logic write;
   logic read;
+  logic [ApbAddrW-1:2] word_q;
   logic [ApbAddrW-1:0] reg_addr;
 
   assign access = psel_i && penable_i && ready_q;
   assign write = access && pwrite_i;
   assign read = access && !pwrite_i;
-  assign reg_addr = {paddr_i[ApbAddrW-1:2], 2'b00};
+  assign reg_addr = {word_q, 2'b00};
 
+  // the address is taken at the end of the setup phase, so the access phase decodes from a register
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ready_q <= 1'b0;
+      word_q  <= '0;
     end else begin
       ready_q <= 1'b1;
+      if (psel_i && !penable_i) begin
+        word_q <= paddr_i[ApbAddrW-1:2];
+      end
     end
   end
 
@@ -113,10 +119,10 @@ module cfi_ctrl
   logic coef_refused;
   logic coef_write;
 
-  assign coef_page = paddr_i[ApbAddrW-2];
-  assign coef_vector = paddr_i[ApbAddrW-3-:OrderW];
-  assign coef_index = paddr_i[2+:EnsIdxW];
-  assign coef_hit = paddr_i[ApbAddrW-1] && (coef_vector < OrderW'(BasisMax));
+  assign coef_page = reg_addr[ApbAddrW-2];
+  assign coef_vector = reg_addr[ApbAddrW-3-:OrderW];
+  assign coef_index = reg_addr[2+:EnsIdxW];
+  assign coef_hit = reg_addr[ApbAddrW-1] && (coef_vector < OrderW'(BasisMax));
 
   // register state
   cfi_cfg_t shadow_q;
