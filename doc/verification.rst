@@ -168,6 +168,9 @@ Every test runs from a fixed seed with assertions on. ``make test TESTS=top_`` r
        lost.
    * - ``top_axi_errors``
      - SLVERR, DECERR and EXOKAY on 30% of bursts. AXI_ERRORS and the AXI bit, records unchanged.
+   * - ``top_done_timing``
+     - B responses held for 3,000 cycles. ``irq_done_o`` stays low until the frame's last B response and
+       rises within 200 cycles of it.
    * - ``top_registers``
      - Every register's reset value and read-back with byte strobes, unmapped addresses and the unused vectors
        of the coefficient window, thirteen illegal commits, the largest legal set, a sweep of the edge on which

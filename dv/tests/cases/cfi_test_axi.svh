@@ -56,6 +56,35 @@ class cfi_test_axi extends cfi_test_base;
         if (env.memory.errors_sent == 0) error("no error response was sent");
         expect_records(6 * 4 * 64);
       end
+      // frame done waits for the last B response of the frame
+      "done": begin
+        cfg = cfi_tb_cfg::fixed(4, 1, 64, 2, 1, 1, 1);
+        env.memory.b_delay_min = 3000;
+        env.memory.b_delay_max = 3000;
+        env.setup(cfg);
+        repeat (3) begin
+          int early;
+          int waited;
+          env.write_reg(RegIrqStatus, 32'h3F);
+          send_group(cfg);
+          env.wait_stream_idle();
+          early = 0;
+          while (env.memory.bursts_done == 0 || !env.memory.idle()) begin
+            env.wait_cycles(1);
+            if (env.apb_vif.irq_done === 1'b1) early++;
+          end
+          if (early != 0) error($sformatf("irq_done_o high for %0d cycles before the frame's last B", early));
+          waited = 0;
+          while (env.apb_vif.irq_done !== 1'b1 && waited < 200) begin
+            env.wait_cycles(1);
+            waited++;
+          end
+          $display("done: irq_done_o rose %0d cycles after the last B response", waited);
+          if (waited == 200) error("irq_done_o did not rise after the frame's last B response");
+          env.memory.bursts_done = 0;
+        end
+        expect_records(3 * 2 * 64);
+      end
       default: error($sformatf("unknown case %s", which));
     endcase
   endtask
