@@ -141,9 +141,9 @@ Every test runs from a fixed seed with assertions on. ``make test TESTS=top_`` r
        once.
    * - ``top_coef``
      - Coefficient writes refused with PSLVERR for the active page and for a page held by groups waiting in
-       the corner turn behind a held memory, with ENABLE set and clear, and STATUS showing the held page. Accepted
-       once free, after a dropped
-       group and after an abort. A new random basis shows in the records.
+       the corner turn behind a held memory, with ENABLE set and clear, and STATUS showing the held page.
+       Accepted once free, after a dropped group and after an abort. A new random basis and byte-strobed
+       rewrites show in the records.
    * - ``top_e_order2``
      - E = order + 2 for orders 2, 3 and 4, and E = 32 at orders 0 and 4 with full-scale data.
    * - ``top_negative_axis``
