@@ -115,29 +115,33 @@ module cfi_wf_proj
     end
   end
 
-  // floor((P + 2^12) / 2^13) from the two halves, then saturation
-  function automatic logic [ProjW-1:0] round_saturate(logic signed [AccHighW-1:0] high,
-                                                      logic [AccLowW-RoundShift-1:0] low_upper);
-    logic signed [JoinW-1:0] sum;
-    sum = (JoinW'(high) <<< (SplitAt - RoundShift)) + JoinW'(low_upper);
-    if (sum > ProjMax) begin
-      return ProjMax[ProjW-1:0];
-    end
-    if (sum < ProjMin) begin
-      return ProjMin[ProjW-1:0];
-    end
-    return sum[ProjW-1:0];
-  endfunction
+  // floor((P + 2^12) / 2^13) from the two halves, saturation, unused vectors forced to zero
+  logic signed [JoinW-1:0] joined_i[BasisMax];
+  logic signed [JoinW-1:0] joined_q[BasisMax];
 
-  // unused vectors forced to zero
   always_comb begin
     for (int k = 0; k < BasisMax; k++) begin
-      if (k <= int'(meta_q[Stages].order)) begin
-        c_i_o[k] = round_saturate(acc_high_i_q[k], acc_low_i_q[k][AccLowW-1:RoundShift]);
-        c_q_o[k] = round_saturate(acc_high_q_q[k], acc_low_q_q[k][AccLowW-1:RoundShift]);
-      end else begin
+      joined_i[k] = (JoinW'(acc_high_i_q[k]) <<< (SplitAt - RoundShift))
+                    + JoinW'(acc_low_i_q[k][AccLowW-1:RoundShift]);
+      joined_q[k] = (JoinW'(acc_high_q_q[k]) <<< (SplitAt - RoundShift))
+                    + JoinW'(acc_low_q_q[k][AccLowW-1:RoundShift]);
+      if (k > int'(meta_q[Stages].order)) begin
         c_i_o[k] = '0;
+      end else if (joined_i[k] > ProjMax) begin
+        c_i_o[k] = ProjMax[ProjW-1:0];
+      end else if (joined_i[k] < ProjMin) begin
+        c_i_o[k] = ProjMin[ProjW-1:0];
+      end else begin
+        c_i_o[k] = joined_i[k][ProjW-1:0];
+      end
+      if (k > int'(meta_q[Stages].order)) begin
         c_q_o[k] = '0;
+      end else if (joined_q[k] > ProjMax) begin
+        c_q_o[k] = ProjMax[ProjW-1:0];
+      end else if (joined_q[k] < ProjMin) begin
+        c_q_o[k] = ProjMin[ProjW-1:0];
+      end else begin
+        c_q_o[k] = joined_q[k][ProjW-1:0];
       end
     end
   end
