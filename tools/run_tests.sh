@@ -27,8 +27,9 @@ run_one() {
     extra=(--two-state="random:$init" --two-state-module "$module")
   fi
   timeout "${TEST_TIMEOUT:-1200}" poppy sim --timescale 1ns/1ps -f rtl/cfi.f -f dv/macros.f -f "$flist" \
-    --top "$top" --seed "$seed" "${extra[@]}" "$@" >"$log" 2>&1
-  local rc=$?
+    --top "$top" --seed "$seed" "${extra[@]}" "$@" 2>&1 | head -c 50000000 >"$log"
+  # a log that floods past the cap ends the run, which then fails
+  local rc=${PIPESTATUS[0]}
   local verdict=FAIL
   if [ $rc -eq 0 ] && grep -q '^TEST PASSED' "$log" && ! grep -q '^TEST FAILED' "$log"; then
     verdict=PASS
