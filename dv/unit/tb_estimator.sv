@@ -287,8 +287,9 @@ module tb_estimator;
     end
     s_valid_i <= 1'b1;
     s_beat_i <= beat;
+    // valid stays high after the handshake and is cleared where driving stops, so no variable takes two
+    // nonblocking writes in one time step, which Verilator's timing mode resolves in favour of the first
     do @(posedge clk_i); while (!s_ready_o);
-    s_valid_i <= 1'b0;
   endtask
 
   task automatic drive_all();
@@ -349,6 +350,7 @@ module tb_estimator;
         end
       end
     end
+    s_valid_i <= 1'b0;
   endtask
 
   // monitor

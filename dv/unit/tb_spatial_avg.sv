@@ -189,8 +189,9 @@ module tb_spatial_avg;
     end
     s_valid_i <= 1'b1;
     s_beat_i <= beat;
+    // valid stays high after the handshake and is cleared where driving stops, so no variable takes two
+    // nonblocking writes in one time step, which Verilator's timing mode resolves in favour of the first
     do @(posedge clk_i); while (!s_ready_o);
-    s_valid_i <= 1'b0;
   endtask
 
   task automatic drive_frame(frame_t f, int index);
@@ -387,6 +388,7 @@ module tb_spatial_avg;
     end
 
     check_rate();
+    s_valid_i <= 1'b0;
     ready_percent = 100;
     while (expected.size() != 0) @(posedge clk_i);
     repeat (50) @(posedge clk_i);

@@ -423,8 +423,9 @@ module tb_wall_filter;
     end
     s_valid_i <= 1'b1;
     s_beat_i <= beat;
+    // valid stays high after the handshake and is cleared where driving stops, so no variable takes two
+    // nonblocking writes in one time step, which Verilator's timing mode resolves in favour of the first
     do @(posedge clk_i); while (!s_ready_o);
-    s_valid_i <= 1'b0;
   endtask
 
   task automatic drive_descriptor(descriptor_t d);
@@ -433,6 +434,7 @@ module tb_wall_filter;
 
     // rewrite a page only once no descriptor holds it
     if (!d.token && loaded_key[page] != basis_key(d)) begin
+      if (holds[page] != 0) s_valid_i <= 1'b0;
       while (holds[page] != 0) @(posedge clk_i);
       load_basis(d);
     end
@@ -641,6 +643,7 @@ module tb_wall_filter;
     end
 
     check_rate();
+    s_valid_i <= 1'b0;
     ready_percent = 100;
     while (expected.size() != 0 || release_pages.size() != 0) @(posedge clk_i);
     repeat (50) @(posedge clk_i);
