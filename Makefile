@@ -35,5 +35,9 @@ synth:
 atan-bound:
 	python3 dv/numpy/atan_bound.py
 
+.PHONY: coverage
+coverage:
+	bash dv/coverage/run.sh
+
 clean:
 	rm -rf build

@@ -1,0 +1,66 @@
+#!/usr/bin/env bash
+# builds every testbench in Verilator with line and user coverage, runs the test list, merges and reports
+set -u -o pipefail
+out=${COVERAGE_OUT:-build/coverage}
+list=dv/tests.list
+skip=dv/coverage/skip.txt
+jobs=${JOBS:-$(nproc)}
+benches=(tb:dv/tb.f tb_wall_filter:dv/unit/wall_filter.f tb_spatial_avg:dv/unit/spatial_avg.f
+  tb_estimator:dv/unit/estimator.f tb_clutter:dv/numpy/clutter.f)
+export out
+
+for tool in verilator verilator_coverage python3; do
+  command -v $tool >/dev/null || { echo "coverage: $tool not found"; exit 1; }
+done
+rm -rf "$out/run" "$out/merged.dat" "$out/report.txt"
+mkdir -p "$out/run"
+start=$SECONDS
+
+# builds
+build_one() {
+  local top=${1%%:*} flist=${1#*:}
+  if verilator --binary --timing --assert --coverage-line --coverage-user -Wno-fatal -Wno-lint -Wno-style \
+    --timescale 1ns/1ps -j "$2" --top-module "$top" -Mdir "$out/$top" -o "V$top" \
+    -f rtl/cfi.f -f dv/macros.f -f "$flist" >"$out/$top.build.log" 2>&1; then
+    echo "built $top"
+  else
+    echo "BUILD FAILED $top, see $out/$top.build.log"
+    return 1
+  fi
+}
+export -f build_one
+per_build=$(((jobs + ${#benches[@]} - 1) / ${#benches[@]}))
+printf '%s\n' "${benches[@]}" | xargs -P "$jobs" -I{} bash -c "build_one {} $per_build" || exit 1
+
+# runs, every pass line of the test list but those skipped
+run_one() {
+  local name=$1 top=$2 seed=$4 status=$5
+  shift 5
+  local log=$out/run/$name.log begin=$SECONDS
+  timeout "${TEST_TIMEOUT:-1200}" "$out/$top/V$top" +verilator+seed+"$seed" "$@" \
+    +verilator+coverage+file+"$out/run/$name.dat" >"$log" 2>&1
+  local rc=$? verdict=FAIL
+  if [ $rc -eq 0 ] && [ -s "$out/run/$name.dat" ] && grep -q '^TEST PASSED' "$log" \
+    && ! grep -q '^TEST FAILED' "$log"; then
+    verdict=PASS
+  fi
+  printf '%-6s %-40s %4ds rc=%d\n' "$verdict" "$name" $((SECONDS - begin)) $rc
+}
+export -f run_one
+awk '$1 ~ /^#/ || NF == 0 {next} NR == FNR && NF < 2 {print "no reason for " $1 > "/dev/stderr"; exit 1}
+  NR == FNR {skip[$1] = 1; next} $5 == "pass" && !($1 in skip)' "$skip" "$list" \
+  | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ | tee "$out/runs.txt"
+ran=$(grep -c . "$out/runs.txt")
+failed=$(grep -c '^FAIL' "$out/runs.txt")
+echo "$ran runs, $failed failed"
+[ "$ran" -gt 0 ] && [ "$failed" -eq 0 ] || exit 1
+
+# merge and report
+verilator_coverage --write "$out/merged.dat" "$out"/run/*.dat || exit 1
+python3 dv/coverage/report.py "$out/merged.dat" dv/coverage/exclusions.txt | tee "$out/report.txt"
+report_rc=${PIPESTATUS[0]}
+for section in 'line and branch coverage' 'test plan cover points' 'rtl cover properties' 'result'; do
+  grep -q "^== $section" "$out/report.txt" || { echo "coverage: report section '$section' missing"; exit 1; }
+done
+echo "coverage: $((SECONDS - start)) s"
+exit "$report_rc"
