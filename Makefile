@@ -6,7 +6,7 @@ include tools/tools.mk
 RTL_F := rtl/cfi.f
 TOP := cfi_top
 
-.PHONY: ci lint test elab tables synth atan-bound clean
+.PHONY: ci lint test elab tables synth atan-bound formal clean
 
 ci: lint elab test
 
@@ -34,6 +34,10 @@ synth:
 
 atan-bound:
 	python3 dv/numpy/atan_bound.py
+
+formal:
+	mkdir -p build/formal
+	sby -f dv/formal/corner_turn.sby --prefix build/formal/corner_turn
 
 .PHONY: coverage
 coverage:

@@ -74,7 +74,9 @@ The group context does not travel through the pipeline. It is pushed into a two-
 group's first read or a token is issued and popped when that beat leaves. ``m_beat_o.ctx`` shows the head of
 that queue on a group's first beat and on a token, and zero on every other beat so that a stalled beat stays
 stable. A first read or token waits while two contexts are already in flight, which never happens at a fixed
-configuration because a group is at least 64 beats long.
+configuration because a group is at least 64 beats long. A run of tokens therefore leaves at two every five
+cycles, and a long run of dropped groups (a group start on every beat, for example) fills the descriptor queue
+and holds the input back part of the time.
 
 Timing
 ------
@@ -90,3 +92,38 @@ The unit carries concurrent assertions that the writer writes only a bank it own
 released bank, the two never use one bank in the same cycle, a well-formed descriptor is pushed exactly with its
 bank release, the queues never overflow, the credit count equals the beats in flight, groups are read in the order
 in which they were released and each once, and the output beat is held stable under backpressure.
+
+Formal proof
+------------
+
+``make formal`` runs SymbiYosys on the ingest and the corner turn together, with ``BankDepth`` set to 8. Every
+input is free after a reset in the first cycle: the stream with any TUSER pattern and gaps, ENABLE, commit
+requests and the output ready. A later reset reaches the same state with other memory contents, which are
+free at the start anyway. The configuration offered for a commit is one of eight shapes of E·G·B from 4 to 8
+samples (E from 2 to 4, G and B from 1 to 2) with F from 1 to 3, and control applies it as the register map
+describes. These shapes are smaller than the specification allows. The logic depends on the lower limits only
+through E >= 2 in the reader and at least four beats per group for the firing-stride pipeline of the ingest,
+which every shape meets. Each sample carries as a tag the index that its group will have among the
+well-formed groups.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Engine
+     - Properties
+   * - prove
+     - PDR, unbounded
+     - The writer writes only a bank it owns, the reader reads only a released bank, the two never use one
+       bank in one cycle, a bank is released exactly with a well-formed descriptor, groups are read in release
+       order and each once, the queues never overflow, every write falls inside the bank, and the invariants
+       that close the induction (credits, count of readable banks, bank order)
+   * - data
+     - BMC, bounded to 22 cycles
+     - Every sample of the k-th group read carries tag k, so no group is read out of order, twice or skipped,
+       and no dropped group's data reaches the output. The properties of the prove task are assumed here.
+
+In 22 cycles, three back-to-back groups of four samples reach the output from reset, the third one from
+bank 0 after its first read. Every property of the prove task is also a concurrent assertion of the RTL with the same meaning, run
+in every simulation. The RTL counterpart of the data task is the read-order assertion together with the
+ownership assertions, and the testbench scoreboard checks the data itself.
