@@ -414,6 +414,14 @@ module cfi_corner_turn
   `CFI_ASSERT(CtOutMarksKnown, m_valid_o |-> !$isunknown(m_beat_o.mark))
   `CFI_ASSERT(CtOutDataKnown, m_valid_o && !m_beat_o.mark.token |-> !$isunknown(m_beat_o.iq))
 
+  // handovers and stalls
+  `CFI_COVER(CtBothHandovers, write_release && reader_release)
+  `CFI_COVER(CtHandoverNextCycle, reader_release ##1 start_group)
+  `CFI_COVER(CtGrantPredicted, |release_next)
+  `CFI_COVER(CtCreditStall, active_q && !credit_ok)
+  `CFI_COVER(CtCtxStall, !active_q && !queue_empty && credit_ok && !ctx_ok)
+  `CFI_COVER(CtTokenOut, m_valid_o && m_ready_i && m_beat_o.mark.token)
+
   // the release order is tracked for the checks, in simulation and in the proofs
 `ifndef SYNTHESIS
   `define CFI_CT_CHECKS

@@ -353,6 +353,17 @@ module cfi_ingest
   `CFI_ASSERT(IngestLastSlot, in_group_q |-> last_slot_q == (slot_q == slot_last_q))
   `CFI_ASSERT(IngestFiringDue, in_group_q |-> firing_due_q == (beam_q == '0 && gate_q == '0))
 
+  // framing and abort cases
+  `CFI_COVER(IngestCutShort, cut_short)
+  `CFI_COVER(IngestCutShortLastSlot, cut_short && last_slot_q)
+  `CFI_COVER(IngestFramingError, framing_error)
+  `CFI_COVER(IngestCommitApply, commit_apply_o)
+  `CFI_COVER(IngestCommitAtCutShort, commit_apply_o && cut_short)
+  `CFI_COVER(IngestAbortPartial, abort_go && in_group_q)
+  `CFI_COVER(IngestAbortBetweenSlots, abort_go && !in_group_q)
+  `CFI_COVER(IngestAbortWaits, abort_next)
+  `CFI_COVER(IngestBankStall, s_axis_tvalid_i && enable_i && !tready_q && desc_ready_i)
+
 `ifndef SYNTHESIS
   // write address is the plain counter e*G*B + g*B + b
   logic [31:0] expected_addr;
