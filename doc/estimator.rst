@@ -60,7 +60,8 @@ FIFO, so a beat can leave 22 cycles after it was accepted. s_ready_o is a regist
 in flight plus those in the output FIFO leave room for one more, and the context FIFO has a free entry. With
 m_ready_i held high the unit accepts a beat every cycle indefinitely. With at least 16 gates per line, no more
 than three lines and a frame-close token are in the unit at once, so the context FIFO never holds the input
-back. Shorter lines, which the line stream never carries, can slow the input.
+back. Shorter lines, which the line stream never carries, and runs of tokens (frames that closed without a
+line) can slow the input, down to five such beats in 23 cycles.
 
 Arithmetic
 ----------
