@@ -103,18 +103,23 @@ def main():
     line_hits = defaultdict(int)
     branch_hits = defaultdict(int)
     excluded_lines = defaultdict(set)
+    raw_lines = defaultdict(int)
+    raw_branches = defaultdict(int)
     for fields, count in points:
         name = fields.get("f", "")
         kind = fields.get("t")
         if not re.match(r"rtl/[^/]+\.sv$", name) or kind not in ("line", "branch"):
             continue
         for line in line_set(fields):
+            raw_lines[(name, line)] = max(raw_lines[(name, line)], count)
             if excluded(ranges, name, line):
                 excluded_lines[name].add(line)
             else:
                 line_hits[(name, line)] = max(line_hits[(name, line)], count)
+        key = (name, fields["l"], fields["n"], fields["o"])
+        if kind == "branch":
+            raw_branches[key] = max(raw_branches[key], count)
         if kind == "branch" and not excluded(ranges, name, int(fields["l"])):
-            key = (name, fields["l"], fields["n"], fields["o"])
             branch_hits[key] = max(branch_hits[key], count)
 
     # a listed range that holds no coverage point has gone stale
@@ -139,6 +144,10 @@ def main():
     branch_percent = percent(totals[2], totals[3])
     print(f"{'total':32} {totals[0]:6}/{totals[1]:<6} {line_percent:6.1f} {totals[2]:6}/{totals[3]:<6} "
           f"{branch_percent:6.1f}")
+    raw = [sum(c > 0 for c in raw_lines.values()), len(raw_lines), sum(c > 0 for c in raw_branches.values()),
+           len(raw_branches)]
+    print(f"{'before exclusions':32} {raw[0]:6}/{raw[1]:<6} {percent(raw[0], raw[1]):6.1f} {raw[2]:6}/{raw[3]:<6} "
+          f"{percent(raw[2], raw[3]):6.1f}")
     if not files or totals[1] == 0 or totals[3] == 0:
         print("no rtl coverage points found")
         ok = False

@@ -48,12 +48,12 @@ run_one() {
 }
 export -f run_one
 awk '$1 ~ /^#/ || NF == 0 {next} NR == FNR && NF < 2 {print "no reason for " $1 > "/dev/stderr"; exit 1}
-  NR == FNR {skip[$1] = 1; next} $5 == "pass" && !($1 in skip)' "$skip" "$list" \
-  | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ | tee "$out/runs.txt"
-ran=$(grep -c . "$out/runs.txt")
-failed=$(grep -c '^FAIL' "$out/runs.txt")
-echo "$ran runs, $failed failed"
-[ "$ran" -gt 0 ] && [ "$failed" -eq 0 ] || exit 1
+  NR == FNR {skip[$1] = 1; next} $5 == "pass" && !($1 in skip)' "$skip" "$list" >"$out/selected.txt" || exit 1
+xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ <"$out/selected.txt" | tee "$out/runs.txt"
+selected=$(grep -c . "$out/selected.txt")
+passed=$(grep -c '^PASS' "$out/runs.txt")
+echo "$passed of $selected runs passed"
+[ "$selected" -gt 0 ] && [ "$passed" -eq "$selected" ] || exit 1
 
 # merge and report
 verilator_coverage --write "$out/merged.dat" "$out"/run/*.dat || exit 1
