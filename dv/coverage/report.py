@@ -156,6 +156,14 @@ def main():
             print(f"{label} coverage {value:.1f}% is below the {TARGET:.0f}% target")
             ok = False
 
+    print("\n== excluded line ranges")
+    for name, spans in sorted(ranges.items()):
+        for first, last, number in spans:
+            with open(name) as handle:
+                text = handle.readlines()[first - 1].strip() if first < 10**9 else ""
+            print(f"{name}:{first}-{last if last < 10**9 else 'end'} {len(excluded_lines[name] & set(range(first, last + 1)))} "
+                  f"lines, first line: {text}")
+
     print("\n== uncovered rtl lines")
     for name in files:
         missed = sorted(line for (file, line), count in line_hits.items() if file == name and count == 0)
