@@ -145,7 +145,8 @@ Every test runs from a fixed seed with assertions on. ``make test TESTS=top_`` r
        Accepted once free, after a dropped group and after an abort. A new random basis and byte-strobed
        rewrites show in the records.
    * - ``top_e_order2``
-     - E = order + 2 for orders 2, 3 and 4, and E = 32 at orders 0 and 4 with full-scale data.
+     - E = order + 2 for orders 2, 3 and 4, E = 12 at order 2, and E = 32 at orders 0 and 4 with full-scale
+       data.
    * - ``top_negative_axis``
      - Alternating real ensembles, R1 on the negative real axis, phase -2048, with and without averaging.
    * - ``top_all_zero``

@@ -40,6 +40,7 @@ class cfi_test_numeric extends cfi_test_base;
         run_case(cfi_tb_cfg::fixed(4, 2, 32, 2, 2, 3, 2), DataDoppler, which, 2);
         run_case(cfi_tb_cfg::fixed(5, 3, 32, 2, 2, 3, 2), DataDoppler, which, 2);
         run_case(cfi_tb_cfg::fixed(6, 4, 32, 2, 2, 3, 2, 1), DataDoppler, which, 2);
+        run_case(cfi_tb_cfg::fixed(12, 2, 32, 2, 1, 5, 2), DataDoppler, which, 1);
         run_case(cfi_tb_cfg::fixed(32, 0, 16, 2, 1, 15, 3), DataDoppler, which, 2);
         run_case(cfi_tb_cfg::fixed(32, 4, 16, 1, 2, 2, 1), DataFullScale, which, 2);
       end
