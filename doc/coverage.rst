@@ -1,0 +1,160 @@
+Coverage
+========
+
+Line, branch and cover point coverage is measured with Verilator 5.052, which builds the same testbenches
+that the simulator runs. ``make coverage`` builds the five testbenches with line and user coverage, runs the
+test list in them, merges the coverage files with ``verilator_coverage`` and reports over ``rtl/*.sv``. The
+target fails when a build or a run fails, when a report section is missing, when line or branch coverage is
+below 90%, or when a cover bin of the test plan is not hit and not excluded.
+
+Build and runs
+--------------
+
+Each testbench is built with ``--binary --timing --assert --coverage-line --coverage-user`` from
+``rtl/cfi.f``, ``dv/macros.f`` and its own file list. Builds go to ``build/coverage``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Top
+     - File list
+   * - ``tb``
+     - ``dv/tb.f``
+   * - ``tb_wall_filter``
+     - ``dv/unit/wall_filter.f``
+   * - ``tb_spatial_avg``
+     - ``dv/unit/spatial_avg.f``
+   * - ``tb_estimator``
+     - ``dv/unit/estimator.f``
+   * - ``tb_clutter``
+     - ``dv/numpy/clutter.f``
+
+Every ``pass`` line of ``dv/tests.list`` is run with its own plusargs and its seed given as
+``+verilator+seed+N``. A run passes on the same rule as in ``make test``. Lines marked ``xfail`` are not run,
+and ``dv/coverage/skip.txt`` lists the lines left out with their reasons. At present these are the six
+random-start lines, because Verilator's random reset reaches the testbench as well as the design and has no
+form that starts the design alone.
+
+Verilator places a line point on each run of procedural statements and a branch point on each arm of an
+``if``, a ``case`` and a conditional operator, including the conditional operators of continuous assignments.
+A continuous assignment without one has no point. A source line or branch counts as hit when any instance of
+its module hits it, in any testbench. Files whose elaborated code holds no procedural statement have no
+points (the packages, the generated estimator table package, ``cfi_top`` and ``cfi_sram_1r1w`` at the size of
+the coefficient store), and generate branches that the build does not elaborate are not counted.
+
+Exclusions
+----------
+
+``dv/coverage/exclusions.txt`` holds every exclusion with its reason, and the report lists each excluded line
+range with its first source line. A listed range that no longer holds a coverage point fails the target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Excluded
+     - Reason
+   * - Regions under ```ifndef SYNTHESIS`` and ```ifdef CFI_CT_CHECKS``
+     - Assertion bookkeeping that is not built into the block
+   * - The pointer wrap in ``cfi_fifo`` (an ``if`` arm that ends in ``return`` inside a function)
+     - Verilator never counts such an arm, although it runs on every wrap. A small probe shows a wrap taken
+       three times and counted zero times.
+   * - Cross bins that the test plan removes with ``ignore_bins`` (framing faults crossed with place and slot,
+       commits at a boundary crossed with the gap)
+     - Verilator ignores ``ignore_bins`` in crosses (warning COVERIGN), so the plan's own bins are restored
+       here
+   * - Order 3 and 4 crossed with E = 4
+     - E must be at least order plus two
+   * - Power code 1023
+     - The filtered sample stays below 2^17.5 per component, so the mean power stays below 2^36 LSB² and the
+       code at or below 736
+   * - PSLVERR on control, shadow, counter and coefficient reads, and no PSLVERR on unmapped accesses
+     - Only unmapped accesses and refused coefficient writes complete with PSLVERR
+
+Results
+-------
+
+Measured with ``make coverage`` on 62 runs (every pass line but the six random-start lines). The run took
+294 s on 8 cores and 303 s on 2 cores, builds included.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+     - Lines excluded
+   * - Control (``cfi_ctrl``, ``cfi_ctrl_coef``)
+     - 180 of 180
+     - 42 of 42
+     - 0
+   * - Ingest
+     - 130 of 130
+     - 54 of 54
+     - 7
+   * - Corner turn
+     - 116 of 116
+     - 24 of 24
+     - 11
+   * - Wall filter (``cfi_wall_filter``, ``cfi_wf_*``)
+     - 229 of 229
+     - 60 of 60
+     - 8
+   * - Autocorrelation
+     - 91 of 91
+     - 28 of 28
+     - 6
+   * - Spatial averaging (``cfi_spatial_avg``, ``cfi_sa_*``)
+     - 292 of 292
+     - 94 of 94
+     - 0
+   * - Estimator (``cfi_estimator``, ``cfi_est_*``)
+     - 159 of 159
+     - 32 of 32
+     - 0
+   * - Post-processing
+     - 125 of 125
+     - 54 of 54
+     - 0
+   * - Writer (``cfi_axi_writer``, ``cfi_aw_planner``)
+     - 154 of 154
+     - 70 of 70
+     - 23
+   * - Shared (``cfi_fifo``, ``cfi_skid``, ``cfi_sram_1p``)
+     - 44 of 44
+     - 22 of 22
+     - 2
+   * - Total
+     - 1,520 of 1,520 (100%)
+     - 480 of 480 (100%)
+     - 57
+   * - Total before exclusions
+     - 1,576 of 1,577 (99.9%)
+     - 505 of 506 (99.8%)
+     -
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover group of the test plan
+     - Bins hit
+     - Bins excluded
+   * - Configuration
+     - 54 of 55
+     - 2
+   * - Framing
+     - 36 of 36
+     - 62
+   * - Records
+     - 12 of 12
+     - 1
+   * - Write port
+     - 14 of 14
+     - 0
+   * - Register port
+     - 20 of 20
+     - 9
+
+The 30 cover properties of the RTL were all hit. The one bin missed is order 2 crossed with E from 9 to 16,
+which no test of the list reaches, so ``make coverage`` fails on it. The testbench's own line of cover group
+totals reads 0.0% under Verilator, whose ``get_coverage()`` returns 0, and the report reads the bins from the
+coverage file instead.
