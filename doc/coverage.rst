@@ -30,10 +30,11 @@ Each testbench is built with ``--binary --timing --assert --coverage-line --cove
      - ``dv/numpy/clutter.f``
 
 Every ``pass`` line of ``dv/tests.list`` is run with its own plusargs and its seed given as
-``+verilator+seed+N``. A run passes on the same rule as in ``make test``. Lines marked ``xfail`` are not run,
-and ``dv/coverage/skip.txt`` lists the lines left out with their reasons. At present these are the six
-random-start lines, because Verilator's random reset reaches the testbench as well as the design and has no
-form that starts the design alone.
+``+verilator+seed+N``. A run passes on the same rule as in ``make test``. The two simulators draw different
+random numbers from one seed, so a random test runs other configurations and data here than in ``make test``.
+Lines marked ``xfail`` are not run, and ``dv/coverage/skip.txt`` lists the lines left out with their reasons.
+At present these are the six random-start lines, because Verilator's random reset reaches the testbench as
+well as the design and has no form that starts the design alone.
 
 Verilator places a line point on each run of procedural statements and a branch point on each arm of an
 ``if``, a ``case`` and a conditional operator, including the conditional operators of continuous assignments.
