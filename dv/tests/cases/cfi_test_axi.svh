@@ -85,6 +85,25 @@ class cfi_test_axi extends cfi_test_base;
         end
         expect_records(3 * 2 * 64);
       end
+      // short lines fill the writer's line queue before its data buffer while only one channel moves
+      "short_lines": begin
+        cfg = cfi_tb_cfg::fixed(4, 1, arg("gates", 16), 16, 2, 1, 1);
+        env.setup(cfg);
+        send_groups(cfg, 6);
+        repeat (8) begin
+          env.memory.aw_ready_percent = 0;
+          env.memory.w_ready_percent = 100;
+          env.wait_cycles($urandom_range(1000, 3000));
+          env.memory.aw_ready_percent = 100;
+          env.memory.w_ready_percent = 0;
+          env.wait_cycles($urandom_range(1000, 3000));
+          env.memory.w_ready_percent = 100;
+          env.wait_cycles($urandom_range(50, 400));
+        end
+        env.wait_stream_idle();
+        env.wait_drained();
+        expect_records(6 * 16 * longint'(cfg.gates));
+      end
       default: error($sformatf("unknown case %s", which));
     endcase
   endtask
