@@ -6,7 +6,7 @@ include tools/tools.mk
 RTL_F := rtl/cfi.f
 TOP := cfi_top
 
-.PHONY: ci lint test elab tables synth atan-bound formal clean
+.PHONY: ci lint test elab tables synth atan-bound formal clean mutants
 
 ci: lint elab test
 
@@ -42,6 +42,9 @@ formal:
 .PHONY: coverage
 coverage:
 	bash dv/coverage/run.sh
+
+mutants:
+	python3 dv/mutants/run.py
 
 clean:
 	rm -rf build
