@@ -70,13 +70,11 @@ in flight, so the reader stops issuing when the output queue could overflow and 
 backpressure. Six entries cover the four-cycle round trip plus the spare credit that the writer grant relies
 on.
 
-The group context does not travel through the pipeline. It is pushed into a two-entry context queue when a
+The group context does not travel through the pipeline. It is pushed into a five-entry context queue when a
 group's first read or a token is issued and popped when that beat leaves. ``m_beat_o.ctx`` shows the head of
 that queue on a group's first beat and on a token, and zero on every other beat so that a stalled beat stays
-stable. A first read or token waits while two contexts are already in flight, which never happens at a fixed
-configuration because a group is at least 64 beats long. A run of tokens therefore leaves at two every five
-cycles, and a long run of dropped groups (a group start on every beat, for example) fills the descriptor queue
-and holds the input back part of the time.
+stable. Five entries cover the round trip, so tokens leave at one per cycle and a run of dropped groups (a
+group start on every beat, for example) does not hold the input back while the output is ready.
 
 Timing
 ------

@@ -34,7 +34,7 @@ module cfi_corner_turn
   localparam int unsigned QueueCountW = $clog2(QueueDepth + 1);
   localparam int unsigned OutDepth = 6;
   localparam int unsigned CreditW = $clog2(OutDepth + 1);
-  localparam int unsigned CtxDepth = 2;
+  localparam int unsigned CtxDepth = 5;
   localparam int unsigned CtxCountW = $clog2(CtxDepth + 1);
   localparam int unsigned SampleBits = $bits(cfi_iq_t);
 
