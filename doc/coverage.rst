@@ -36,12 +36,14 @@ Lines marked ``xfail`` are not run, and ``dv/coverage/skip.txt`` lists the lines
 At present these are the six random-start lines, because Verilator's random reset reaches the testbench as
 well as the design and has no form that starts the design alone.
 
-Verilator places a line point on each run of procedural statements and a branch point on each arm of an
-``if``, a ``case`` and a conditional operator, including the conditional operators of continuous assignments.
-A continuous assignment without one has no point. A source line or branch counts as hit when any instance of
-its module hits it, in any testbench. Files whose elaborated code holds no procedural statement have no
-points (the packages, the generated estimator table package, ``cfi_top`` and ``cfi_sram_1r1w`` at the size of
-the coefficient store), and generate branches that the build does not elaborate are not counted.
+Verilator places a line point on each run of procedural statements and a point on each arm of an ``if``, a
+``case`` and a conditional operator, including the conditional operators of continuous assignments. The report
+counts every arm point as a branch, those that Verilator files as line points in combinational blocks
+included. A continuous assignment without a conditional operator has no point. A source line or branch counts
+as hit when any instance of its module hits it, in any testbench. Files whose elaborated code holds no
+procedural statement have no points (the packages, the generated estimator table package, ``cfi_top`` and
+``cfi_sram_1r1w`` at the size of the coefficient store), and generate branches that the build does not
+elaborate are not counted.
 
 Exclusions
 ----------
@@ -74,8 +76,8 @@ range with its first source line. A listed range that no longer holds a coverage
 Results
 -------
 
-Measured with ``make coverage`` on 62 runs (every pass line but the six random-start lines). The run took
-294 s on 8 cores and 303 s on 2 cores, builds included.
+Measured with ``make coverage`` on 64 runs (every pass line but the six random-start lines). The run took
+200 s on 8 cores and 352 s on 2 cores, builds included, and the target passed.
 
 .. list-table::
    :header-rows: 1
@@ -86,31 +88,31 @@ Measured with ``make coverage`` on 62 runs (every pass line but the six random-s
      - Lines excluded
    * - Control (``cfi_ctrl``, ``cfi_ctrl_coef``)
      - 180 of 180
-     - 42 of 42
+     - 83 of 83
      - 0
    * - Ingest
      - 130 of 130
-     - 54 of 54
+     - 57 of 57
      - 7
    * - Corner turn
      - 116 of 116
-     - 24 of 24
+     - 34 of 34
      - 11
    * - Wall filter (``cfi_wall_filter``, ``cfi_wf_*``)
      - 229 of 229
-     - 60 of 60
+     - 77 of 77
      - 8
    * - Autocorrelation
      - 91 of 91
-     - 28 of 28
+     - 29 of 29
      - 6
    * - Spatial averaging (``cfi_spatial_avg``, ``cfi_sa_*``)
      - 292 of 292
-     - 94 of 94
+     - 105 of 105
      - 0
    * - Estimator (``cfi_estimator``, ``cfi_est_*``)
      - 159 of 159
-     - 32 of 32
+     - 39 of 39
      - 0
    * - Post-processing
      - 125 of 125
@@ -118,19 +120,19 @@ Measured with ``make coverage`` on 62 runs (every pass line but the six random-s
      - 0
    * - Writer (``cfi_axi_writer``, ``cfi_aw_planner``)
      - 154 of 154
-     - 70 of 70
+     - 76 of 76
      - 23
    * - Shared (``cfi_fifo``, ``cfi_skid``, ``cfi_sram_1p``)
      - 44 of 44
-     - 22 of 22
+     - 25 of 25
      - 2
    * - Total
      - 1,520 of 1,520 (100%)
-     - 480 of 480 (100%)
+     - 579 of 579 (100%)
      - 57
    * - Total before exclusions
      - 1,576 of 1,577 (99.9%)
-     - 505 of 506 (99.8%)
+     - 604 of 605 (99.8%)
      -
 
 .. list-table::
@@ -140,7 +142,7 @@ Measured with ``make coverage`` on 62 runs (every pass line but the six random-s
      - Bins hit
      - Bins excluded
    * - Configuration
-     - 54 of 55
+     - 55 of 55
      - 2
    * - Framing
      - 36 of 36
@@ -155,7 +157,10 @@ Measured with ``make coverage`` on 62 runs (every pass line but the six random-s
      - 20 of 20
      - 9
 
-The 30 cover properties of the RTL were all hit. The one bin missed is order 2 crossed with E from 9 to 16,
-which no test of the list reaches, so ``make coverage`` fails on it. The testbench's own line of cover group
-totals reads 0.0% under Verilator, whose ``get_coverage()`` returns 0, and the report reads the bins from the
-coverage file instead.
+The 30 cover properties of the RTL were all hit. The testbench's own line of cover group totals reads 0.0%
+under Verilator, whose ``get_coverage()`` returns 0, and the report reads the bins from the coverage file
+instead.
+
+The top-level and clutter runs alone reach 1,510 lines and 572 branches. The saturation arms of the
+projection and subtraction passes and the clamp of a negative variance level are reached only by the unit
+testbenches.

@@ -117,9 +117,11 @@ def main():
             else:
                 line_hits[(name, line)] = max(line_hits[(name, line)], count)
         key = (name, fields["l"], fields["n"], fields["o"])
-        if kind == "branch":
+        # combinational arms come as line points, so the arm kind decides what is a branch
+        arm = fields.get("o") in ("if", "elsif", "else", "case", "cond_then", "cond_else")
+        if arm:
             raw_branches[key] = max(raw_branches[key], count)
-        if kind == "branch" and not excluded(ranges, name, int(fields["l"])):
+        if arm and not excluded(ranges, name, int(fields["l"])):
             branch_hits[key] = max(branch_hits[key], count)
 
     # a listed range that holds no coverage point has gone stale
