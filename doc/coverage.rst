@@ -77,7 +77,8 @@ Results
 -------
 
 Measured with ``make coverage`` on 64 runs (every pass line but the six random-start lines). The run took
-200 s on 8 cores and 352 s on 2 cores, builds included, and the target passed.
+200 s on 8 cores and 352 s on 2 cores from clean build folders, and the target passed. A rerun with
+unchanged sources reuses the builds and takes under a minute.
 
 .. list-table::
    :header-rows: 1
