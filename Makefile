@@ -8,7 +8,7 @@ TOP := cfi_top
 
 .PHONY: ci lint test elab tables synth atan-bound formal clean mutants
 
-ci: lint elab test
+ci: lint elab formal coverage mutants test
 
 lint:
 	mkdir -p build
