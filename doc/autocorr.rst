@@ -72,7 +72,8 @@ a four-entry output queue, and a flop stage drives ``m_beat_o``.
 
 The unit takes one sample a cycle while its output is free. It accepts a beat that ends an ensemble, or a
 token, only while it holds a credit for a place in the output queue, and the other beats without one. Four
-credits cover the six-cycle round trip at the highest result rate of one per four cycles.
+credits cover the six-cycle round trip at the highest result rate of one per four cycles. A run of tokens,
+one result each, is therefore accepted at four every six cycles.
 
 Markers and context
 -------------------

@@ -238,7 +238,9 @@ The group context is pushed into a four-entry context queue when the writer acce
 (first_line, first_gate and first_sample set) or a token, and popped when the group's last beat or the token
 leaves the output stage. ``m_beat_o.ctx`` carries the head of that queue on every beat, which is the group's
 own context on its first beat and on a token. A group's first beat or a token waits while four contexts are
-in flight, which never happens at a fixed configuration because a group is at least 16 ensembles long.
+in flight, which never happens at a fixed configuration because a group is at least 16 ensembles long. A
+run of tokens holds a context each for about sixteen cycles, so it is accepted at about one token
+every four cycles.
 
 A token (mark.token set) is one beat. It writes no buffer entry and reads no coefficient, and it travels
 through the projection pipeline, the ensemble queue and the subtraction pipeline in its place between the
