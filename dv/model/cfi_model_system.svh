@@ -47,6 +47,12 @@ class cfi_system_model;
   int frames_closed;
   int frames_aborted;
   int violations;
+
+  // records and bursts expected up to the end of each frame closed since reset
+  longint records_made;
+  longint bursts_made;
+  longint frame_records_end[$];
+  longint frame_bursts_end[$];
   bit verbose;
 
   function new(int addr_width);
@@ -82,6 +88,10 @@ class cfi_system_model;
     close_cycle = -10;
     records.delete();
     bursts.delete();
+    records_made = 0;
+    bursts_made = 0;
+    frame_records_end.delete();
+    frame_bursts_end.delete();
     drained = 1;
     foreach (page_touched[p]) page_touched[p] = 0;
   endfunction
@@ -159,9 +169,15 @@ class cfi_system_model;
   function void close_frame(bit aborted);
     int flash_lines;
     int first;
+    int first_burst;
     frame.aborted = aborted;
     first = records.size();
+    first_burst = bursts.size();
     output_stage.close(frame, records, bursts, flash_lines);
+    records_made += records.size() - first;
+    bursts_made += bursts.size() - first_burst;
+    frame_records_end.push_back(records_made);
+    frame_bursts_end.push_back(bursts_made);
     if (keep_history) for (int i = first; i < records.size(); i++) history.push_back(records[i]);
     repeat (flash_lines) count(CountFlash);
     count(CountFrames);

@@ -19,6 +19,14 @@ class cfi_env;
   int reads_checked;
   bit finished;
 
+  // frame done seen at the interrupt pin
+  int done_rises;
+  bit done_pin_before;
+  bit done_enable_before;
+  longint done_enable_cycle;
+  bit done_watch;
+  int done_clears;
+
   function new(virtual cfi_clock_if clock_vif, virtual cfi_axis_if axis_vif, virtual cfi_apb_if apb_vif,
                virtual cfi_axi_if axi_vif, logic [3:0] axi_id);
     this.clock_vif = clock_vif;
@@ -45,6 +53,7 @@ class cfi_env;
     void'($value$plusargs("w_ready=%d", memory.w_ready_percent));
     void'($value$plusargs("b_delay=%d", memory.b_delay_max));
     void'($value$plusargs("gaps=%d", stream.gap_percent));
+    if ($test$plusargs("bready_first_cycle")) memory.bready_first_cycle = 1;
   endfunction
 
   function void error(string text);
@@ -122,8 +131,12 @@ class cfi_env;
         if (apb_vif.irq_done !== 1'b0 || apb_vif.irq_error !== 1'b0) error("interrupt not low in reset");
         model.reset();
         scoreboard.flush();
+        done_rises = 0;
+        done_pin_before = 0;
+        done_enable_before = 0;
         continue;
       end
+      check_done_pin();
       if ($isunknown(axis_vif.tready)) error("TREADY unknown");
       if (!model.enable && axis_vif.tready === 1'b1) error("TREADY high while ENABLE is 0");
       if ($isunknown(apb_vif.irq_done) || $isunknown(apb_vif.irq_error)) error("interrupt unknown");
@@ -143,6 +156,48 @@ class cfi_env;
       sample_events();
     end
   endtask
+
+  function int count_responses_before(longint limit);
+    int count;
+    count = 0;
+    foreach (memory.b_cycles[i]) if (memory.b_cycles[i] < limit) count++;
+    return count;
+  endfunction
+
+  // every record and B response of the first frames since reset must be through once they are reported done
+  function void check_frames_done(int frames, string when);
+    longint records_needed;
+    longint responses_needed;
+    if (frames <= 0) return;
+    if (frames > model.frame_records_end.size()) begin
+      error($sformatf("%s: %0d frames done, only %0d closed at the input", when, frames,
+                      model.frame_records_end.size()));
+      return;
+    end
+    records_needed = model.frame_records_end[frames-1];
+    responses_needed = model.frame_bursts_end[frames-1];
+    if (scoreboard.records_observed < records_needed)
+      error($sformatf("%s: %0d frames done with %0d of their %0d records written", when, frames,
+                      scoreboard.records_observed, records_needed));
+    if (memory.b_cycles.size() < responses_needed ||
+        (responses_needed > 0 && memory.b_cycles[responses_needed-1] >= cycle))
+      error($sformatf("%s: %0d frames done, %0d of their %0d B responses returned before this edge", when,
+                      frames, count_responses_before(cycle), responses_needed));
+  endfunction
+
+  // the pin is registered, so a rise with DONE enabled for a few cycles means that a frame done set the
+  // bit, and at least one more frame is done than at the previous rise
+  function void check_done_pin();
+    bit enabled;
+    enabled = model.irq_enable[IrqDone];
+    if (enabled != done_enable_before) done_enable_cycle = cycle;
+    done_enable_before = enabled;
+    if (enabled && cycle - done_enable_cycle > 2 && !done_pin_before && apb_vif.irq_done === 1'b1) begin
+      done_rises++;
+      check_frames_done(done_rises, "irq_done_o rose");
+    end
+    done_pin_before = apb_vif.irq_done === 1'b1;
+  endfunction
 
   function void sample_events();
     while (model.events.size() > 0) begin
@@ -183,6 +238,32 @@ class cfi_env;
     logic [31:0] data[$];
     cfi_model_regs::image(cfg, offsets, data);
     foreach (offsets[i]) write_reg(offsets[i], data[i]);
+  endtask
+
+  // clears DONE after every rise of irq_done_o, so each frame done shows as a rise of its own
+  task start_done_watch();
+    done_watch = 1;
+    fork
+      while (done_watch) begin
+        @(posedge clock_vif.clk);
+        if (done_watch && clock_vif.rst_n === 1'b1 && apb_vif.irq_done === 1'b1) begin
+          write_reg(RegIrqStatus, 32'(IrqDoneMask));
+          done_clears++;
+          wait_cycles(3);
+        end
+      end
+    join_none
+  endtask
+
+  task stop_done_watch();
+    done_watch = 0;
+    wait_cycles(8);
+  endtask
+
+  // FRAMES_DONE as read now, with every frame it counts checked as complete
+  task check_frames_done_count(output logic [31:0] frames);
+    read(RegFramesDone, frames);
+    check_frames_done(int'(frames), "FRAMES_DONE read");
   endtask
 
   task set_control(bit enable, bit commit);
@@ -307,6 +388,8 @@ class cfi_env;
     $display("counters: accepted %0d dropped %0d discarded %0d frames %0d flash %0d axi %0d",
              model.counters[CountAccepted], model.counters[CountDropped], model.counters[CountDiscarded],
              model.counters[CountFrames], model.counters[CountFlash], model.counters[CountAxi]);
+    $display("frame done: %0d rises of irq_done_o checked, %0d B responses since reset", done_rises,
+             memory.b_cycles.size());
   endfunction
 
   function void conclude();

@@ -31,6 +31,7 @@ class cfi_axi_memory;
   int b_delay_max;
   int error_percent;
   bit stall;
+  bit bready_first_cycle;
 
   // state
   cfi_aw_t aw_queue[$];
@@ -42,6 +43,9 @@ class cfi_axi_memory;
   longint cycle;
   int cycles_out_of_reset;
   longint bursts_done;
+  longint b_cycles[$];
+  int max_w_ahead;
+  int max_w_ahead_at_limit;
   int errors_sent;
   bit b_active;
   bit aw_was_stalled;
@@ -66,6 +70,7 @@ class cfi_axi_memory;
     aw_queue.delete();
     w_queue.delete();
     b_queue.delete();
+    b_cycles.delete();
     beat_in_burst = 0;
     outstanding = 0;
     b_active = 0;
@@ -162,8 +167,9 @@ class cfi_axi_memory;
   function void sample();
     if ($isunknown(vif.awvalid) || $isunknown(vif.wvalid) || $isunknown(vif.bready))
       error("X on AWVALID, WVALID or BREADY");
-    // a registered BREADY may rise on the first edge after reset
-    if (vif.bready !== 1'b1 && cycles_out_of_reset > 1) error("BREADY low out of reset");
+    // a registered BREADY may rise on the first edge after reset unless the test asks for the first cycle
+    if (vif.bready !== 1'b1 && (cycles_out_of_reset > 1 || bready_first_cycle))
+      error($sformatf("BREADY low in cycle %0d out of reset", cycles_out_of_reset));
 
     // address channel
     if (aw_was_stalled) begin
@@ -220,12 +226,18 @@ class cfi_axi_memory;
       cfi_b_t response;
       response = b_queue.pop_front();
       outstanding--;
+      b_cycles.push_back(cycle);
       if (model != null) model.b_response(response.resp);
       if (coverage != null) coverage.sample_response(response.resp);
       if (response.resp != RespOkay) errors_sent++;
       b_active = 0;
     end
     match();
+
+    // W beats still waiting for their AW
+    if (w_queue.size() > max_w_ahead) max_w_ahead = w_queue.size();
+    if (outstanding == AxiMaxOutstanding && w_queue.size() > max_w_ahead_at_limit)
+      max_w_ahead_at_limit = w_queue.size();
   endfunction
 
   function void drive();

@@ -16,6 +16,7 @@ class cfi_scoreboard;
   cfi_obs_burst_t bursts[$];
   longint records_matched;
   longint bursts_matched;
+  longint records_observed;
   int mismatches;
   int lines_seen[int];
 
@@ -24,6 +25,7 @@ class cfi_scoreboard;
   endfunction
 
   function void flush();
+    records_observed = 0;
     records.delete();
     bursts.delete();
     model.records.delete();
@@ -31,6 +33,7 @@ class cfi_scoreboard;
   endfunction
 
   function void observe_record(longint unsigned addr, logic [31:0] data);
+    records_observed++;
     records.push_back('{addr: addr, data: data});
     compare();
   endfunction

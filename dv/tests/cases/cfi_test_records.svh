@@ -132,6 +132,29 @@ class cfi_test_lines extends cfi_test_base;
         run_case(cfg, 255);
         expect_records(255 * 16 * 16 + 255 * 16);
       end
+      // pitches above 16 KB with unlike patterns in the pitch's upper and lower ten beat bits, thousands of lines
+      "pitch": begin
+        longint unsigned expected;
+        cfg = cfi_tb_cfg::fixed(4, 1, 16, 16, 255, 3, 3);
+        cfg.grid_base = 64'h80_1234_5670;
+        cfg.line_pitch = 24'h5A_5A50;
+        run_case(cfg, 255);
+        cfg = cfi_tb_cfg::fixed(4, 0, 16, 13, 200, 2, 2);
+        cfg.grid_base = 64'h0000_0FF0;
+        cfg.line_pitch = 24'h00_4010;
+        run_case(cfg, 200);
+        cfg = cfi_tb_cfg::fixed(4, 1, 16, 16, 255, 1, 1);
+        cfg.grid_base = 64'h0;
+        cfg.line_pitch = 24'h80_0000;
+        run_case(cfg, 255);
+        cfg = cfi_tb_cfg::fixed(5, 2, 48, 11, 220, 5, 2);
+        cfg.grid_base = 64'h12_3456_7890;
+        cfg.line_pitch = PitchW'(32'($urandom_range(24'h00_0401, 24'h0F_FFFF)) << 4);
+        run_case(cfg, 220);
+        $display("pitch: last case pitch %06h", cfg.line_pitch);
+        expected = 255 * 16 * 16 + 200 * 13 * 16 + 255 * 16 * 16 + 220 * 11 * 48;
+        expect_records(expected);
+      end
       default: error($sformatf("unknown case %s", which));
     endcase
   endtask

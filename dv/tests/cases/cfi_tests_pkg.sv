@@ -16,6 +16,7 @@ package cfi_tests_pkg;
   `include "cfi_test_registers.svh"
   `include "cfi_test_reset.svh"
   `include "cfi_test_random.svh"
+  `include "cfi_test_writer.svh"
 
   function automatic cfi_test_base create(string name);
     cfi_test_smoke smoke;
@@ -34,6 +35,7 @@ package cfi_tests_pkg;
     cfi_test_registers registers;
     cfi_test_reset reset;
     cfi_test_random random;
+    cfi_test_writer writer;
     case (name)
       "smoke": begin
         smoke = new();
@@ -98,6 +100,10 @@ package cfi_tests_pkg;
       "random": begin
         random = new();
         return random;
+      end
+      "writer": begin
+        writer = new();
+        return writer;
       end
       default: return null;
     endcase
