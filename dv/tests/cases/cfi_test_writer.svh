@@ -57,7 +57,8 @@ class cfi_test_writer extends cfi_test_base;
     case (which)
       // W runs ahead while AWREADY is held, and the AW side then meets the outstanding limit
       "aw_hold": begin
-        cfg = cfi_tb_cfg::fixed(4, 1, 256, 8, 2, 3, 2);
+        cfg = cfi_tb_cfg::fixed(4, 1, arg("gates", 256), 8, 2, 3, 2);
+        cfg.grid_base = 64'h00F0_0000 + 64'(arg("base_offset", 0));
         env.memory.w_ready_percent = 50;
         env.memory.b_delay_min = 200;
         env.memory.b_delay_max = 400;
@@ -77,7 +78,7 @@ class cfi_test_writer extends cfi_test_base;
         if (env.memory.max_w_ahead < AxiMaxBurst)
           error($sformatf("W led AW by at most %0d beats, a whole burst expected", env.memory.max_w_ahead));
         if (env.done_rises < 2) error($sformatf("irq_done_o rose %0d times", env.done_rises));
-        expect_records(6 * 8 * 256);
+        expect_records(6 * 8 * longint'(cfg.gates));
       end
       // frames without a well-formed line are reported done and write nothing
       "empty_frames": begin
