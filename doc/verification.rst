@@ -182,12 +182,12 @@ Every test runs from a fixed seed with assertions on. ``make test TESTS=top_`` r
    * - ``top_done_timing``
      - B responses held for 3,000 cycles. ``irq_done_o`` stays low until the frame's last B response and
        rises within 200 cycles of it.
-   * - ``top_writer_aw_hold``, ``_g100``
+   * - ``top_writer_aw_hold``, ``_g98``
      - AWREADY is held low for 200 to 2,000 cycles at a time with open windows of 30 to 300 cycles, WREADY is
        random at 50% and B responses take 200 to 400 cycles (E = 4, G = 256, B = 8, F = 2, six groups). W beats
        must lead their AW by at least a whole burst, the AW side must reach eight outstanding bursts, and every
        record is checked. DONE is cleared at every rise of ``irq_done_o``, so each frame done is checked
-       against its B responses. The second run has G = 100, so lines end in a nine-beat burst with a partial
+       against its B responses. The second run has G = 98, so lines end in a nine-beat burst with a partial
        WSTRB, and a base 240 bytes below a 4 KB boundary.
    * - ``top_writer_empty_frames``
      - Frames in which every slot is dropped (a cut-short first slot, then missing and early firing starts),
