@@ -143,7 +143,7 @@ The stream has no TLAST, TKEEP, TSTRB or TID.
    * - ``m_axi_bvalid_i``, ``m_axi_bready_o``
      - in, out
      - 1, 1
-     - Response handshake, ``m_axi_bready_o`` is high out of reset
+     - Response handshake, ``m_axi_bready_o`` rises on the first clock edge after reset and then stays high
    * - ``m_axi_bid_i``
      - in
      - ``AxiIdW``
@@ -536,4 +536,5 @@ interrupts are low. The AXI slave and the stream source must be reset with the b
 are abandoned.
 
 In the first cycle after reset ends the APB port takes an access normally. ``s_axis_tready_o`` stays low until
-ENABLE is written, so a beat offered then waits. The AXI master has nothing to send.
+ENABLE is written, so a beat offered then waits. The AXI master has nothing to send, and ``m_axi_bready_o`` is
+still low in that cycle because no burst can be outstanding.

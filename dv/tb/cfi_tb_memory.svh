@@ -167,9 +167,11 @@ class cfi_axi_memory;
   function void sample();
     if ($isunknown(vif.awvalid) || $isunknown(vif.wvalid) || $isunknown(vif.bready))
       error("X on AWVALID, WVALID or BREADY");
-    // a registered BREADY may rise on the first edge after reset unless the test asks for the first cycle
-    if (vif.bready !== 1'b1 && (cycles_out_of_reset > 1 || bready_first_cycle))
+    // BREADY rises on the first edge after reset, so it is low in the first cycle and high from the second
+    if (vif.bready !== 1'b1 && cycles_out_of_reset > 1)
       error($sformatf("BREADY low in cycle %0d out of reset", cycles_out_of_reset));
+    if (bready_first_cycle && cycles_out_of_reset == 1 && vif.bready !== 1'b0)
+      error("BREADY high in the first cycle out of reset");
 
     // address channel
     if (aw_was_stalled) begin
