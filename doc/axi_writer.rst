@@ -88,11 +88,11 @@ ahead of the AW channel when the outstanding limit holds AW back.
 B channel and frame done
 ------------------------
 
-BREADY rises on the first edge after reset and stays high. Every B response increments a count, and a response other
-than OKAY pulses ``axi_error_o`` one cycle later, with no effect on the traffic. The head of the frame queue is
-done when the B count reaches its target, which pulses ``frame_done_o`` with the frame's aborted flag. A frame
-without a well-formed line therefore reports done as soon as its token passes and the earlier bursts have
-answered.
+BREADY rises on the first edge after reset and stays high. Every B response increments a count, and a
+response other than OKAY pulses ``axi_error_o`` one cycle later, with no effect on the traffic. The head of the
+frame queue is done when the B count reaches its target, which pulses ``frame_done_o`` with the frame's
+aborted flag. A frame without a well-formed line therefore reports done as soon as its token passes and the
+earlier bursts have answered.
 
 Throughput
 ----------
