@@ -40,7 +40,8 @@ synthesize -effort high -goal speed
 report_cell_usage > $out/cells.rpt
 report_design_area > $out/area.rpt
 report_memories > $out/memories.rpt
-report_wns -max > $out/timing.rpt
+report_worst_slack -max > $out/timing.rpt
+report_wns -max >> $out/timing.rpt
 report_tns -max >> $out/timing.rpt
 report_wns -min >> $out/timing.rpt
 report_checks -path_delay max -group_path_count 2000 -slack_max 0 -format end >> $out/timing.rpt
