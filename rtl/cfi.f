@@ -11,6 +11,7 @@ rtl/cfi_corner_turn.sv
 rtl/cfi_postproc.sv
 rtl/cfi_aw_planner.sv
 rtl/cfi_axi_writer.sv
+rtl/cfi_out_stage.sv
 rtl/cfi_wf_mult.sv
 rtl/cfi_wf_proj.sv
 rtl/cfi_wf_sub.sv

@@ -15,7 +15,6 @@ module cfi_autocorr
 
   localparam int unsigned CtxDepth = 4;
   localparam int unsigned OutDepth = 4;
-  localparam int unsigned CreditW = $clog2(OutDepth + 1);
   localparam int unsigned MultStages = 2;
   localparam int unsigned ChunkW = 4;
   localparam int unsigned SplitAt = 24;
@@ -43,12 +42,6 @@ module cfi_autocorr
     cfi_ens_mark_t mark;
   } stage_t;
 
-  typedef struct packed {
-    logic group_last;
-    cfi_ens_mark_t mark;
-    cfi_acf_t acf;
-  } out_entry_t;
-
   // input buffer
   logic in_valid;
   logic in_ready;
@@ -73,7 +66,7 @@ module cfi_autocorr
   logic in_result;
   cfi_ens_mark_t in_seen;
   cfi_ens_mark_t seen_q;
-  logic [CreditW-1:0] credit_q;
+  logic out_credit;
 
   logic ctx_push;
   logic ctx_pop;
@@ -97,7 +90,7 @@ module cfi_autocorr
     in_seen.last_gate |= in_beat.mark.last_gate;
   end
 
-  assign in_ready = in_valid && !(in_result && credit_q == '0)
+  assign in_ready = in_valid && !(in_result && !out_credit)
                     && !(ctx_full && (in_token || in_group_first));
   assign in_accept = in_valid && in_ready;
   assign ctx_push = in_accept && (in_token || in_group_first);
@@ -242,85 +235,45 @@ module cfi_autocorr
   endfunction
 
   // output queue, one entry for every ensemble or token in flight
-  out_entry_t out_push_entry;
-  out_entry_t out_head;
-  logic out_push;
-  logic out_pop;
-  logic out_empty;
-  logic out_full;
-  logic [$clog2(OutDepth+1)-1:0] out_count;
-  logic out_valid_q;
-  cfi_acf_beat_t out_beat_q;
+  cfi_acf_t out_acf;
+  logic [$bits(cfi_acf_beat_t)-1:0] out_beat;
 
-  assign out_push = valid_q[AccStage] && (stage_q[AccStage].token || stage_q[AccStage].last);
-  assign out_push_entry.group_last = stage_q[AccStage].group_last;
-  assign out_push_entry.mark = stage_q[AccStage].mark;
-  assign out_push_entry.acf.r0 = stage_q[AccStage].token ? '0 : join_halves(
-      power_high_acc_q, power_low_acc_q
-  );
-  assign out_push_entry.acf.r1_re = stage_q[AccStage].token ? '0 : join_halves(
-      real_high_acc_q, real_low_acc_q
-  );
-  assign out_push_entry.acf.r1_im = stage_q[AccStage].token ? '0 : join_halves(
-      imag_high_acc_q, imag_low_acc_q
-  );
+  assign out_acf.r0 = join_halves(power_high_acc_q, power_low_acc_q);
+  assign out_acf.r1_re = join_halves(real_high_acc_q, real_low_acc_q);
+  assign out_acf.r1_im = join_halves(imag_high_acc_q, imag_low_acc_q);
 
-  cfi_fifo #(
-      .Width($bits(out_entry_t)),
+  cfi_out_stage #(
+      .MarkW($bits(cfi_ens_mark_t)),
+      .DataW($bits(cfi_acf_t)),
       .Depth(OutDepth)
-  ) u_out_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .push_i     (out_push),
-      .push_data_i(out_push_entry),
-      .pop_i      (out_pop),
-      .pop_data_o (out_head),
-      .empty_o    (out_empty),
-      .full_o     (out_full),
-      .count_o    (out_count)
+  ) u_out_stage (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .reserve_i     (in_accept && in_result),
+      .credit_o      (out_credit),
+      .push_i        (valid_q[AccStage] && (stage_q[AccStage].token || stage_q[AccStage].last)),
+      .push_mark_i   (stage_q[AccStage].mark),
+      .push_release_i(stage_q[AccStage].token || stage_q[AccStage].group_last),
+      .push_data_i   (stage_q[AccStage].token ? '0 : out_acf),
+      .ctx_valid_i   (!ctx_empty),
+      .ctx_i         (ctx_head),
+      .ctx_pop_o     (ctx_pop),
+      .m_valid_o     (m_valid_o),
+      .m_ready_i     (m_ready_i),
+      .m_beat_o      (out_beat)
   );
 
-  assign out_pop = !out_empty && (!out_valid_q || m_ready_i);
-  assign ctx_pop = out_pop && (out_head.mark.token || out_head.group_last);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      out_valid_q <= 1'b0;
-      credit_q <= CreditW'(OutDepth);
-    end else begin
-      if (out_pop) begin
-        out_valid_q <= 1'b1;
-      end else if (m_ready_i) begin
-        out_valid_q <= 1'b0;
-      end
-      credit_q <= credit_q - CreditW'(in_accept && in_result) + CreditW'(out_pop);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (out_pop) begin
-      out_beat_q.mark <= out_head.mark;
-      out_beat_q.ctx  <= ctx_head;
-      out_beat_q.acf  <= out_head.acf;
-    end
-  end
-
-  assign m_valid_o = out_valid_q;
-  assign m_beat_o  = out_beat_q;
+  assign m_beat_o = cfi_acf_beat_t'(out_beat);
 
   // handshakes and queues
   `CFI_ASSERT_KNOWN(AcfOutValidKnown, m_valid_o)
   `CFI_ASSERT_HANDSHAKE(AcfIn, s_valid_i, s_ready_o, s_beat_i)
   `CFI_ASSERT_HANDSHAKE(AcfOut, m_valid_o, m_ready_i, m_beat_o)
   `CFI_ASSERT(AcfOutKnown, m_valid_o |-> !$isunknown(m_beat_o.mark))
-  `CFI_ASSERT(AcfCredit, credit_q <= CreditW'(OutDepth))
-  `CFI_ASSERT(AcfOutRoom, out_push |-> !out_full || out_pop)
-  `CFI_ASSERT(AcfCtxAvailable, out_pop |-> !ctx_empty)
   `CFI_ASSERT(AcfCtxBound, ctx_count <= $bits(ctx_count)'(CtxDepth))
-  `CFI_ASSERT(AcfOutCount, out_count <= $bits(out_count)'(OutDepth))
 
   // cases worth reaching
-  `CFI_COVER(AcfCreditWait, in_valid && in_result && credit_q == '0)
+  `CFI_COVER(AcfCreditWait, in_valid && in_result && !out_credit)
   `CFI_COVER(AcfTokenOut, m_valid_o && m_ready_i && m_beat_o.mark.token)
   `CFI_COVER(AcfZeroPower, m_valid_o && !m_beat_o.mark.token && m_beat_o.acf.r0 == '0)
 

@@ -26,7 +26,6 @@ module cfi_wall_filter
   localparam int unsigned CtxDepth = 4;
   localparam int unsigned QueueDepth = 8;
   localparam int unsigned OutDepth = 16;
-  localparam int unsigned CreditW = $clog2(OutDepth + 1);
   localparam int unsigned CoefStage = CoefReadLatency;
   localparam int unsigned MultStages = 3;
   localparam int unsigned TreeStages = 3;
@@ -61,12 +60,6 @@ module cfi_wall_filter
     logic [OrderW-1:0] order;
     cfi_sample_mark_t mark;
   } sub_stage_t;
-
-  typedef struct packed {
-    logic group_last;
-    cfi_sample_mark_t mark;
-    cfi_filt_t y;
-  } out_entry_t;
 
   function automatic logic [BufferSlotW-1:0] next_slot(logic [BufferSlotW-1:0] slot);
     return (slot == BufferSlotW'(Slots - 1)) ? '0 : slot + 1'b1;
@@ -114,7 +107,7 @@ module cfi_wall_filter
   logic seq_last;
   logic seq_issue;
   logic seq_done;
-  logic [CreditW-1:0] credit_q;
+  logic out_credit;
 
   // writer state
   logic [EnsW-1:0] group_ensemble_q;
@@ -344,7 +337,7 @@ module cfi_wall_filter
   sub_stage_t sub_entry;
 
   assign seq_last  = seq_desc_q.token || (seq_index_q == EnsIdxW'(seq_desc_q.ensemble - 1'b1));
-  assign seq_issue = seq_valid_q && (credit_q != '0);
+  assign seq_issue = seq_valid_q && out_credit;
   assign seq_done  = seq_issue && seq_last;
   assign queue_pop = !queue_empty && (!seq_valid_q || seq_done);
 
@@ -466,63 +459,30 @@ module cfi_wall_filter
   assign page_release_page_o = page_release_page_q;
 
   // output queue, sized for every beat in flight
-  out_entry_t out_push_entry;
-  out_entry_t out_head;
-  logic out_push;
-  logic out_pop;
-  logic out_empty;
-  logic out_full;
-  logic [$clog2(OutDepth+1)-1:0] out_count;
-  logic out_valid_q;
-  cfi_filt_beat_t out_beat_q;
+  logic [$bits(cfi_filt_beat_t)-1:0] out_beat;
 
-  assign out_push = sub_valid_q[OutStage];
-  assign out_push_entry.group_last = sub_q[OutStage].group_last;
-  assign out_push_entry.mark = sub_q[OutStage].mark;
-  assign out_push_entry.y = sub_q[OutStage].token ? '0 : sub_y;
-
-  cfi_fifo #(
-      .Width($bits(out_entry_t)),
+  cfi_out_stage #(
+      .MarkW($bits(cfi_sample_mark_t)),
+      .DataW($bits(cfi_filt_t)),
       .Depth(OutDepth)
-  ) u_out_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .push_i     (out_push),
-      .push_data_i(out_push_entry),
-      .pop_i      (out_pop),
-      .pop_data_o (out_head),
-      .empty_o    (out_empty),
-      .full_o     (out_full),
-      .count_o    (out_count)
+  ) u_out_stage (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .reserve_i     (seq_issue),
+      .credit_o      (out_credit),
+      .push_i        (sub_valid_q[OutStage]),
+      .push_mark_i   (sub_q[OutStage].mark),
+      .push_release_i(sub_q[OutStage].token || sub_q[OutStage].group_last),
+      .push_data_i   (sub_q[OutStage].token ? '0 : sub_y),
+      .ctx_valid_i   (!ctx_empty),
+      .ctx_i         (ctx_head),
+      .ctx_pop_o     (ctx_pop),
+      .m_valid_o     (m_valid_o),
+      .m_ready_i     (m_ready_i),
+      .m_beat_o      (out_beat)
   );
 
-  assign out_pop = !out_empty && (!out_valid_q || m_ready_i);
-  assign ctx_pop = out_pop && (out_head.mark.token || out_head.group_last);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      out_valid_q <= 1'b0;
-      credit_q <= CreditW'(OutDepth);
-    end else begin
-      if (out_pop) begin
-        out_valid_q <= 1'b1;
-      end else if (m_ready_i) begin
-        out_valid_q <= 1'b0;
-      end
-      credit_q <= credit_q - CreditW'(seq_issue) + CreditW'(out_pop);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (out_pop) begin
-      out_beat_q.mark <= out_head.mark;
-      out_beat_q.ctx <= ctx_head;
-      out_beat_q.y <= out_head.y;
-    end
-  end
-
-  assign m_valid_o = out_valid_q;
-  assign m_beat_o  = out_beat_q;
+  assign m_beat_o = cfi_filt_beat_t'(out_beat);
 
   // handshakes
   `CFI_ASSERT_KNOWN(FilterOutValidKnown, m_valid_o)
@@ -547,11 +507,7 @@ module cfi_wall_filter
   `CFI_ASSERT(FilterCoefReady, c_load |-> c_ready_q[sub_q[LoadStage].slot])
   `CFI_ASSERT(FilterCoefNotOverwritten, proj_done |-> !c_ready_q[proj_done_slot])
   `CFI_ASSERT(FilterSequencedPending, seq_issue && !seq_desc_q.token |-> pending_q[seq_desc_q.slot])
-  `CFI_ASSERT(FilterCredit, credit_q <= CreditW'(OutDepth))
-  `CFI_ASSERT(FilterOutRoom, out_push |-> !out_full || out_pop)
-  `CFI_ASSERT(FilterCtxAvailable, out_pop |-> !ctx_empty)
   `CFI_ASSERT(FilterCtxBound, ctx_count <= $bits(ctx_count)'(CtxDepth))
-  `CFI_ASSERT(FilterOutCount, out_count <= $bits(out_count)'(OutDepth))
   `CFI_ASSERT(FilterQueueBound, queue_push |-> !queue_full)
   `CFI_ASSERT(FilterQueueCount, queue_count <= $bits(queue_count)'(QueueDepth))
 
@@ -559,7 +515,7 @@ module cfi_wall_filter
   `CFI_COVER(FilterOverwriteDuringRead, in_accept && !in_token && overwrite_ok)
   `CFI_COVER(FilterSlotWait, in_valid && !in_token && !slot_free)
   `CFI_COVER(FilterContextWait, in_valid && ctx_full && (in_token || in_group_first))
-  `CFI_COVER(FilterCreditWait, seq_valid_q && credit_q == '0)
+  `CFI_COVER(FilterCreditWait, seq_valid_q && !out_credit)
   `CFI_COVER(FilterTokenAfterToken, queue_pop && queue_head.token && seq_desc_q.token && seq_done)
   `CFI_COVER(
       FilterEnsembleChange,
