@@ -50,9 +50,10 @@ yi[n]·yi[n-1], yq[n]·yq[n-1], yq[n]·yi[n-1] and yi[n]·yq[n-1]. A product tak
 first factor times six 4-bit pieces of the second, the second adding them separately below and above bit 24, so
 that no carry crosses bit 24. The next stage adds the products into the three per-sample terms, half by half,
 with the lag-one terms forced to zero on the ensemble's first sample, and the stage after that adds the terms
-into the ensemble sums, also half by half (33 bits each), restarting on the first sample. When the ensemble's
+into the ensemble sums, also half by half (34 bits each), restarting on the first sample. When the ensemble's
 last sample has been added, each sum is joined as (high + floor(low/2^24))·2^24 + (low mod 2^24) on its way into
-a four-entry output queue, and a flop stage drives ``m_beat_o``.
+a four-entry output queue, and a flop stage drives ``m_beat_o``. The queue, its credits and the flop stage are
+the output stage (cfi_out_stage) that the wall filter uses too.
 
 .. list-table:: Stage timing, in cycles after a sample is accepted
    :header-rows: 1
@@ -95,8 +96,11 @@ Assertions
      - Checks
    * - AcfIn_hold, AcfOut_hold
      - valid held with a stable beat until taken, at both streams
-   * - AcfCredit, AcfOutRoom, AcfCtxAvailable, AcfCtxBound
-     - no queue overflows and a context is present for every output beat
+   * - AcfCtxBound
+     - the context queue never overflows
+   * - OutStageReserve, OutStageCredit, OutStageRoom, OutStageCount, OutStageContext (output stage)
+     - a result is accepted only with a credit, the output queue never overflows, and a context is present
+       for every output beat
    * - AcfPowerReal, AcfPowerImag
      - ``R0 >= |R1_re|`` and ``R0 >= |R1_im|`` on every output beat
    * - AcfPowerMagnitude

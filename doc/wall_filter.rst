@@ -214,9 +214,10 @@ Flow control
 
 The pipeline behind the writer never stalls. The subtraction sequencer issues a sample only while it holds a
 credit for a place in the sixteen-entry output queue, which covers the ten cycles from issue to the queue and
-the round trip of the credit. The output queue feeds a flop stage that drives ``m_valid_o`` and ``m_beat_o``,
-and ``m_ready_i`` reaches nothing but the output stage, the credit counter and the queue, so there is no
-combinational path from ``m_ready_i`` to ``s_ready_o``.
+the round trip of the credit. The output queue, the credit counter and the flop stage that drives ``m_valid_o``
+and ``m_beat_o`` form the output stage (cfi_out_stage), which the autocorrelation unit uses as well. The flop
+stage takes the group context from the head of the context queue as each beat enters it. ``m_ready_i``
+reaches nothing but the output stage, so there is no combinational path from ``m_ready_i`` to ``s_ready_o``.
 
 Backpressure on the output stops the sequencer. The writer then runs on until it finds a pending slot that
 the sequencer is not reading, and the skid buffer drops ``s_ready_o`` one cycle later.
@@ -279,9 +280,11 @@ Assertions
      - c_k of a slot is complete when loaded and is not replaced before it is loaded
    * - FilterSequencedPending, FilterSlotRange
      - the sequencer only reads pending slots, and slot numbers stay below three
-   * - FilterCredit, FilterOutRoom, FilterOutCount, FilterQueueBound, FilterQueueCount, FilterCtxBound,
-       FilterCtxAvailable
-     - no queue overflows and a context is present for every output beat
+   * - FilterQueueBound, FilterQueueCount, FilterCtxBound
+     - the ensemble queue and the context queue never overflow
+   * - OutStageReserve, OutStageCredit, OutStageRoom, OutStageCount, OutStageContext (output stage)
+     - a credit is held for every beat issued, the output queue never overflows, and a context is present
+       for every output beat
 
 Cover points mark the cases that a test should reach: a write into a slot that is still being read
 (FilterOverwriteDuringRead), the writer waiting for a slot (FilterSlotWait) or a context entry
