@@ -94,6 +94,22 @@ class cfi_test_coef extends cfi_test_base;
     env.enable();
     send_groups(cfg, 2);
     env.wait_drained();
+
+    // the page named by a pending commit is in use while ENABLE is set
+    begin
+      logic [31:0] filter;
+      env.read(RegFilter, filter);
+      env.write_reg(RegFilter, filter | (32'd1 << FilterPageBit));
+      env.commit();
+      env.wait_cycles(4);
+      expect_write(1, 1, "named by a pending commit");
+      env.write_reg(RegFilter, filter);
+      env.disable_block();
+      env.wait_cycles(4);
+      expect_write(1, 0, "once the pending commit applied with page 0");
+      env.load_polynomial(1, 8, 2);
+    end
+
     expect_records(7 * 4 * 128);
   endtask
 
