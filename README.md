@@ -34,7 +34,7 @@ per clock at 360 MHz on ASAP7.
 
 The specification is in `doc/`: `interface.rst` (ports, registers, timing of commits and races),
 `architecture.rst` and one chapter per unit, `verification.rst` and `verification_numeric.rst` (test plan),
-and `design_review.rst`. The register header for software is `sw/cfi_regs.h`.
+`coverage.rst` and `design_review.rst`. The register header for software is `sw/cfi_regs.h`.
 
 ## Building and testing
 
@@ -89,3 +89,10 @@ their versions.
   testbench. Verilator and the simulator draw different random numbers from one seed, so the random tests run
   different configurations in the two.
 - The coefficient window is write-only, so software cannot read the basis back.
+- The testbench takes its register offsets from the RTL package, not from `sw/cfi_regs.h`. The test
+  `top_register_header` compares every offset, field position and reset value of the header with the package.
+- A long run of dropped groups (for example a group start on every beat) slows the input, because the wall
+  filter passes a dropped-slot token about every four cycles. The specification promises no rate for
+  malformed input.
+- The write-ordering proof of the corner turn is bounded at 22 cycles (enough for three groups to reach the
+  output), and both proofs run at group sizes of 4 to 8 samples. The unbounded ordering proof did not converge.
