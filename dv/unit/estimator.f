@@ -1,3 +1,4 @@
++incdir+dv/unit
 +incdir+dv/model
 dv/model/cfi_model_pkg.sv
 dv/unit/tb_estimator.sv
