@@ -30,6 +30,7 @@ synth:
 	$(SYNTH_RUN) build/synth $$(nproc) > build/synth/synth.log 2>&1 || { tail -20 build/synth/synth.log; exit 1; }
 	cat build/synth/area.rpt
 	head -3 build/synth/timing.rpt
+	cat build/synth/units.rpt
 	grep -c '^Endpoint' build/synth/timing.rpt || true
 
 atan-bound:
