@@ -60,5 +60,5 @@ own timing with its wire estimate. Hold was not timed, and no layout has been ru
 
 An earlier run of the same target missed the clock by 291 ps in the wall filter's subtraction sums and the
 autocorrelation products, and then by 74 ps from the APB address to the counters. The sums were split into
-short carry segments, the basis rows were registered inside the filter, and the APB address is now decoded in
+short carry segments, the basis rows were registered inside the filter, and the APB address is now registered in
 the setup phase.
