@@ -2,25 +2,25 @@
 
 // small flop fifo with first-word fall-through
 module cfi_fifo #(
-  parameter int unsigned Width = 32,
-  parameter int unsigned Depth = 4,
-  localparam int unsigned PtrW = (Depth > 1) ? $clog2(Depth) : 1,
-  localparam int unsigned CountW = $clog2(Depth + 1)
+    parameter  int unsigned Width  = 32,
+    parameter  int unsigned Depth  = 4,
+    localparam int unsigned PtrW   = (Depth > 1) ? $clog2(Depth) : 1,
+    localparam int unsigned CountW = $clog2(Depth + 1)
 ) (
-  input  logic              clk_i,
-  input  logic              rst_ni,
-  input  logic              push_i,
-  input  logic [Width-1:0]  push_data_i,
-  input  logic              pop_i,
-  output logic [Width-1:0]  pop_data_o,
-  output logic              empty_o,
-  output logic              full_o,
-  output logic [CountW-1:0] count_o
+    input  logic              clk_i,
+    input  logic              rst_ni,
+    input  logic              push_i,
+    input  logic [ Width-1:0] push_data_i,
+    input  logic              pop_i,
+    output logic [ Width-1:0] pop_data_o,
+    output logic              empty_o,
+    output logic              full_o,
+    output logic [CountW-1:0] count_o
 );
 
-  logic [Width-1:0] entry_q[Depth];
-  logic [PtrW-1:0] wr_ptr_q;
-  logic [PtrW-1:0] rd_ptr_q;
+  logic [ Width-1:0] entry_q  [Depth];
+  logic [  PtrW-1:0] wr_ptr_q;
+  logic [  PtrW-1:0] rd_ptr_q;
   logic [CountW-1:0] count_q;
 
   function automatic logic [PtrW-1:0] next_ptr(logic [PtrW-1:0] ptr);
@@ -34,7 +34,7 @@ module cfi_fifo #(
     if (!rst_ni) begin
       wr_ptr_q <= '0;
       rd_ptr_q <= '0;
-      count_q <= '0;
+      count_q  <= '0;
     end else begin
       if (push_i) begin
         wr_ptr_q <= next_ptr(wr_ptr_q);

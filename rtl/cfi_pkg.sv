@@ -133,7 +133,7 @@ package cfi_pkg;
 
   // axi response codes
   typedef enum logic [1:0] {
-    RespOkay = 2'b00,
+    RespOkay   = 2'b00,
     RespExokay = 2'b01,
     RespSlverr = 2'b10,
     RespDecerr = 2'b11
@@ -163,22 +163,22 @@ package cfi_pkg;
   } cfi_cfg_t;
 
   localparam cfi_cfg_t CfgReset = '{
-    ensemble: EnsW'(8),
-    order: OrderW'(1),
-    page: 1'b0,
-    gates: GateW'(256),
-    beams: BeamW'(4),
-    groups: SlotW'(1),
-    kernel_axial: AxialW'(1),
-    kernel_lateral: LateralW'(1),
-    power_thresh: '0,
-    var_thresh: VarW'(255),
-    vel_limit: '0,
-    tissue_power: PowerW'(1023),
-    flash_power: PowerW'(1023),
-    flash_count: '0,
-    grid_base: '0,
-    line_pitch: PitchW'(1024)
+      ensemble: EnsW'(8),
+      order: OrderW'(1),
+      page: 1'b0,
+      gates: GateW'(256),
+      beams: BeamW'(4),
+      groups: SlotW'(1),
+      kernel_axial: AxialW'(1),
+      kernel_lateral: LateralW'(1),
+      power_thresh: '0,
+      var_thresh: VarW'(255),
+      vel_limit: '0,
+      tissue_power: PowerW'(1023),
+      flash_power: PowerW'(1023),
+      flash_count: '0,
+      grid_base: '0,
+      line_pitch: PitchW'(1024)
   };
 
   // group context, travels with the first beat of a group

@@ -2,16 +2,16 @@
 
 // two-entry input buffer that registers ready towards the upstream unit
 module cfi_skid #(
-  parameter int unsigned Width = 32
+    parameter int unsigned Width = 32
 ) (
-  input  logic             clk_i,
-  input  logic             rst_ni,
-  input  logic             s_valid_i,
-  output logic             s_ready_o,
-  input  logic [Width-1:0] s_data_i,
-  output logic             m_valid_o,
-  input  logic             m_ready_i,
-  output logic [Width-1:0] m_data_o
+    input  logic             clk_i,
+    input  logic             rst_ni,
+    input  logic             s_valid_i,
+    output logic             s_ready_o,
+    input  logic [Width-1:0] s_data_i,
+    output logic             m_valid_o,
+    input  logic             m_ready_i,
+    output logic [Width-1:0] m_data_o
 );
 
   logic [Width-1:0] main_q;
@@ -24,7 +24,7 @@ module cfi_skid #(
   logic take;
 
   assign accept = s_valid_i && ready_q;
-  assign take = main_valid_q && m_ready_i;
+  assign take   = main_valid_q && m_ready_i;
 
   // valid bits
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -56,7 +56,7 @@ module cfi_skid #(
 
   assign s_ready_o = ready_q;
   assign m_valid_o = main_valid_q;
-  assign m_data_o = main_q;
+  assign m_data_o  = main_q;
 
   `CFI_ASSERT(SkidNoOverflow, accept |-> !spare_valid_q)
   `CFI_ASSERT_HANDSHAKE(SkidOut, m_valid_o, m_ready_i, m_data_o)
