@@ -1,5 +1,4 @@
 #!/usr/bin/env bash
-# reads the shipped build with synthesis semantics and refuses latches, loops, undriven and multiply driven nets
 set -euo pipefail
 mkdir -p build/elab
 ours=()

@@ -1,6 +1,4 @@
 #!/usr/bin/env bash
-# runs every line of a test list in the simulator, in parallel, and prints the tally
-# list format: name top filelist seed status [plusargs...], status is pass or xfail
 set -u
 list=${1:-dv/tests.list}
 filter=${2:-}

@@ -1,4 +1,3 @@
-# synthesis of the whole block at the slow corner, with the memory macros as Liberty cells
 # words: output folder, thread count
 set out [lindex $argv 0]
 set threads [lindex $argv 1]
