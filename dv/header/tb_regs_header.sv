@@ -1,4 +1,3 @@
-// compares the software register header with the package the RTL and the testbench take their offsets from
 module tb_regs_header;
   import cfi_pkg::*;
 

@@ -1,10 +1,4 @@
 #!/usr/bin/env python3
-"""Draw one-line RTL faults for the mutation table.
-
-Lines are drawn with shuf from a fixed random source, half from control logic and half from the datapath,
-and each line gets the first operator of a fixed list that applies to it. Rows already in the table are kept,
-and a new draw only adds rows for lines not yet drawn.
-"""
 import argparse
 import re
 import subprocess

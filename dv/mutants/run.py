@@ -1,9 +1,4 @@
 #!/usr/bin/env python3
-"""Apply each mutant of the table to a copy of the repository and run the test named for it.
-
-A mutant is killed when its test fails, the testbench watchdog included. A copy that does not build and a
-wall-clock time-out are reported as such and count as survivors until the row is dealt with.
-"""
 import argparse
 import concurrent.futures
 import os
@@ -70,6 +65,7 @@ def run(row, timeout):
     log_path = copy / "build" / "test" / f"{row['test']}.log"
     log = log_path.read_text(errors="replace") if log_path.exists() else ""
     summary = result.stdout
+    # a wall-clock time-out or a copy that does not build is no kill, the testbench watchdog is one
     if re.search(rf"^FAIL\s+{re.escape(row['test'])}\s.*rc=124", summary, re.M):
         return row, "timeout", ""
     if re.search(r":\d+: error:", log) and "Time:" not in log and "TEST " not in log:

@@ -1,4 +1,3 @@
-// the block under test, wired to the testbench interfaces
 module cfi_tb_dut #(
   parameter int unsigned AxiAddrW = 40,
   parameter logic [3:0] AxiId = '0
