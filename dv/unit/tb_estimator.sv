@@ -48,7 +48,7 @@ module tb_estimator;
   );
 
   // handshake rules
-  `include "cfi_unit_port_checks.svh"
+  `include "cfi_unit_ports.svh"
   `CFI_ASSERT(OutDataKnown, m_valid_o |-> !$isunknown(m_beat_o))
 
   cfi_est_model model = new();
@@ -60,7 +60,6 @@ module tb_estimator;
   int beats_out;
   int line_count;
   int ready_percent = 100;
-  int gap_percent = 0;
   int atan_worst;
   int atan_count;
   int power_worst;
@@ -74,10 +73,6 @@ module tb_estimator;
   function automatic void fail(string message);
     errors++;
     if (errors <= 20) $error("%s", message);
-  endfunction
-
-  function automatic logic [255:0] random_bits();
-    return {$urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom()};
   endfunction
 
   function automatic longint random_long();
@@ -276,19 +271,6 @@ module tb_estimator;
   endfunction
 
   // driver: lines of LineGates beats, each with its own context and the odd token between lines
-  task automatic drive_beat(cfi_sum_beat_t beat);
-    while (gap_percent > 0 && $urandom_range(99) < gap_percent) begin
-      s_valid_i <= 1'b0;
-      s_beat_i <= random_bits();
-      @(posedge clk_i);
-    end
-    s_valid_i <= 1'b1;
-    s_beat_i <= beat;
-    // valid stays high after the handshake and is cleared where driving stops, so no variable takes two
-    // nonblocking writes in one time step, which Verilator's timing mode resolves in favour of the first
-    do @(posedge clk_i); while (!s_ready_o);
-  endtask
-
   task automatic drive_all();
     cfi_ctx_t ctx;
     int gate = 0;

@@ -53,7 +53,7 @@ module tb_spatial_avg;
   );
 
   // handshake rules
-  `include "cfi_unit_port_checks.svh"
+  `include "cfi_unit_ports.svh"
   `CFI_ASSERT(OutMarkKnown, m_valid_o |-> !$isunknown(m_beat_o.mark))
   `CFI_ASSERT(OutSumKnown, m_valid_o && !m_beat_o.mark.token |-> !$isunknown(m_beat_o.sum))
 
@@ -66,17 +66,12 @@ module tb_spatial_avg;
   int beats_out;
   int frames_done;
   int ready_percent = 100;
-  int gap_percent = 0;
   bit count_stalls;
   int stall_cycles;
 
   function automatic void fail(string message);
     errors++;
     if (errors <= 20) $error("%s", message);
-  endfunction
-
-  function automatic logic [255:0] random_bits();
-    return {$urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom()};
   endfunction
 
   function automatic longint random_below(longint limit);
@@ -174,22 +169,6 @@ module tb_spatial_avg;
                 1 + $urandom_range(LateralMax - 1));
     end
   endfunction
-
-  // driver
-  task automatic drive_beat(cfi_acf_beat_t beat, int spacing);
-    int gap = spacing - 1;
-    while (gap > 0 || (gap_percent > 0 && $urandom_range(99) < gap_percent)) begin
-      s_valid_i <= 1'b0;
-      s_beat_i <= random_bits();
-      @(posedge clk_i);
-      if (gap > 0) gap--;
-    end
-    s_valid_i <= 1'b1;
-    s_beat_i <= beat;
-    // valid stays high after the handshake and is cleared where driving stops, so no variable takes two
-    // nonblocking writes in one time step, which Verilator's timing mode resolves in favour of the first
-    do @(posedge clk_i); while (!s_ready_o);
-  endtask
 
   task automatic drive_frame(frame_t f, int index);
     int lines = f.groups * f.beams;

@@ -71,7 +71,7 @@ module tb_wall_filter;
   );
 
   // handshake rules
-  `include "cfi_unit_port_checks.svh"
+  `include "cfi_unit_ports.svh"
   `CFI_ASSERT_KNOWN(ReleaseKnown, page_release_o)
   `CFI_ASSERT(OutDataKnown, m_valid_o |-> !$isunknown(m_beat_o.mark))
   `CFI_ASSERT(ProjAddrKnown, proj_coef_read_o |-> !$isunknown(proj_coef_addr_o))
@@ -106,14 +106,9 @@ module tb_wall_filter;
   bit count_stalls;
   int stall_cycles;
   int ready_percent = 100;
-  int gap_percent = 0;
   real worst_orthogonality_margin = 1.0e9;
   real worst_clutter_residue;
   string loaded_key[2] = '{"", ""};
-
-  function automatic logic [255:0] random_bits();
-    return {$urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom()};
-  endfunction
 
   function automatic real absolute(real value);
     return value < 0.0 ? -value : value;
@@ -410,20 +405,6 @@ module tb_wall_filter;
     add_group(EnsMax, 0, GateMin, 2, 1'b0, DataClutterOnly);
     add_token();
   endfunction
-
-  // driver
-  task automatic drive_beat(cfi_sample_beat_t beat);
-    while (gap_percent > 0 && $urandom_range(99) < gap_percent) begin
-      s_valid_i <= 1'b0;
-      s_beat_i <= random_bits();
-      @(posedge clk_i);
-    end
-    s_valid_i <= 1'b1;
-    s_beat_i <= beat;
-    // valid stays high after the handshake and is cleared where driving stops, so no variable takes two
-    // nonblocking writes in one time step, which Verilator's timing mode resolves in favour of the first
-    do @(posedge clk_i); while (!s_ready_o);
-  endtask
 
   task automatic drive_descriptor(descriptor_t d);
     cfi_sample_beat_t beat;
