@@ -100,12 +100,12 @@ unchanged sources reuses the builds and takes under a minute.
      - 34 of 34
      - 11
    * - Wall filter (``cfi_wall_filter``, ``cfi_wf_*``)
-     - 229 of 229
-     - 77 of 77
+     - 213 of 213
+     - 68 of 68
      - 8
    * - Autocorrelation
-     - 91 of 91
-     - 29 of 29
+     - 70 of 70
+     - 16 of 16
      - 6
    * - Spatial averaging (``cfi_spatial_avg``, ``cfi_sa_*``)
      - 292 of 292
@@ -123,17 +123,17 @@ unchanged sources reuses the builds and takes under a minute.
      - 154 of 154
      - 76 of 76
      - 23
-   * - Shared (``cfi_fifo``, ``cfi_skid``, ``cfi_sram_1p``)
-     - 44 of 44
-     - 25 of 25
+   * - Shared (``cfi_fifo``, ``cfi_skid``, ``cfi_sram_1p``, ``cfi_out_stage``)
+     - 57 of 57
+     - 32 of 32
      - 2
    * - Total
-     - 1,520 of 1,520 (100%)
-     - 579 of 579 (100%)
+     - 1,496 of 1,496 (100%)
+     - 564 of 564 (100%)
      - 57
    * - Total before exclusions
-     - 1,576 of 1,577 (99.9%)
-     - 604 of 605 (99.8%)
+     - 1,552 of 1,553 (99.9%)
+     - 589 of 590 (99.8%)
      -
 
 .. list-table::
@@ -162,6 +162,6 @@ The 30 cover properties of the RTL were all hit. The testbench's own line of cov
 under Verilator, whose ``get_coverage()`` returns 0, and the report reads the bins from the coverage file
 instead.
 
-The top-level and clutter runs alone reach 1,510 lines and 572 branches. The saturation arms of the
-projection and subtraction passes and the clamp of a negative variance level are reached only by the unit
-testbenches.
+The top-level and clutter runs alone leave 10 lines and 7 branches unreached, measured before the filter
+and autocorrelation shared their output stage. They are the saturation arms of the projection and
+subtraction passes and the clamp of a negative variance level, which only the unit testbenches reach.

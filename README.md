@@ -66,7 +66,7 @@ their versions.
 | Clutter rejection | 99 % of gates within 0.5 dB and 2 LSB of the NumPy chain | 100 % at E=4 order 1, E=5 order 3, E=6 order 4, E=32 order 0 and three random configurations, tone in the filter's passband. Worst 0.76 LSB and 0.10 dB | `make test` (`clutter_*`) |
 | Power and variance | within one code of the closed forms | worst 1 code | `make test` (`unit_estimator`) |
 | Clock | 360 MHz (2,778 ps) at the ASAP7 slow corner | setup met after synthesis with a worst slack of +1,293 ps (hold not timed before layout), 196,026 cells, 40,671 registers, 165,111 µm² with 34 fakeram7_2048x39, 8 fakeram7_256x256 and 4 fakeregfile_64x64. Per-unit paths in the synthesis chapter | `make synth` |
-| Coverage | 90 % of lines and branches | 100 % of 1,520 lines and 579 branches after the listed exclusions (99.9 % and 99.8 % before), every cover point of the test plan hit | `make coverage` |
+| Coverage | 90 % of lines and branches | 100 % of 1,496 lines and 564 branches after the listed exclusions (99.9 % and 99.8 % before), every cover point of the test plan hit | `make coverage` |
 | Mutants | every planted fault caught, at most two waived | 29 of 30 killed, 1 waived as equivalent | `make mutants` |
 | Formal | bank ownership and write ordering | ownership proved unbounded (PDR), ordering by BMC to depth 22, at a small bank size | `make formal` |
 
