@@ -31,10 +31,10 @@ For each component and each k from 0 to order:
 .. code-block:: none
 
    P_k = sum over n = 0..E-1 of b_k[n] * x[n]                  (exact, units of 2^-22)
-   c_k = sat28(floor((P_k + 2^12) / 2^13))                     (units of 2^-9)
+   c_k = sat35(floor((P_k + 2^5) / 2^6))                       (units of 2^-16)
 
-The division by 2^13 rounds half up, and sat28 then limits the result to the signed 28-bit range
--2^27 to 2^27 - 1. The coefficient c_k is s18.9.
+The division by 2^6 rounds half up, and sat35 then limits the result to the signed 35-bit range
+-2^34 to 2^34 - 1. The coefficient c_k is s18.16 (ProjW = 35, ProjFrac = 16).
 
 Subtraction
 ~~~~~~~~~~~
@@ -43,11 +43,11 @@ For each component and each n from 0 to E-1:
 
 .. code-block:: none
 
-   S[n] = x[n] * 2^31 - sum over k = 0..order of c_k * b_k[n]  (exact, units of 2^-31)
-   y[n] = sat24(floor((S[n] + 2^25) / 2^26))                   (units of 2^-5)
+   S[n] = x[n] * 2^38 - sum over k = 0..order of c_k * b_k[n]  (exact, units of 2^-38)
+   y[n] = sat31(floor((S[n] + 2^25) / 2^26))                   (units of 2^-12)
 
-The division by 2^26 rounds half up, and sat24 then limits the result to the signed 24-bit range
--2^23 to 2^23 - 1. The output y[n] is s18.5.
+The division by 2^26 rounds half up, and sat31 then limits the result to the signed 31-bit range
+-2^30 to 2^30 - 1. The output y[n] is s18.12 (FiltW = 31, FiltFrac = 12).
 
 For an orthonormal basis neither saturation can act. The projection is bounded by the norm of the ensemble,
 ``|c_k| <= sqrt(32) * 2^15 = 2^17.5`` LSB, below the c range of 2^18. The filtered ensemble is (I - P)x plus
@@ -60,29 +60,29 @@ Orthogonality bound
 ~~~~~~~~~~~~~~~~~~~
 
 The two roundings leave a small component of y along each basis vector. Write b_k, c_k and y in sample LSB
-(b_k[n] / 2^22, c_k / 2^9, y[n] / 2^5) and let p_k = P_k / 2^22 be the exact projection and
+(b_k[n] / 2^22, c_k / 2^16, y[n] / 2^12) and let p_k = P_k / 2^22 be the exact projection and
 g_kj = sum over n of b_k[n] * b_j[n] the Gram matrix of the stored basis. The rounding of y adds
-d[n] = y[n] - S[n] / 2^31 with -2^-6 < d[n] <= 2^-6. Summing gives, exactly,
+d[n] = y[n] - S[n] / 2^38 with -2^-13 < d[n] <= 2^-13. Summing gives, exactly,
 
 .. code-block:: none
 
    sum_n b_k[n] * y[n] = (p_k - c_k) - sum_j c_j * (g_kj - delta_kj) + sum_n b_k[n] * d[n]
 
-When c_k does not saturate, the rounding of c gives -2^-10 <= p_k - c_k < 2^-10. For every ensemble, every
+When c_k does not saturate, the rounding of c gives -2^-17 <= p_k - c_k < 2^-17. For every ensemble, every
 component and every k from 0 to order the filter therefore guarantees
 
 .. code-block:: none
 
-   |sum_n b_k[n] * y[n]| <= 2^-10 + sum_j |c_j| * |g_kj - delta_kj| + 2^-6 * sum_n |b_k[n]|     (LSB)
+   |sum_n b_k[n] * y[n]| <= 2^-17 + sum_j |c_j| * |g_kj - delta_kj| + 2^-13 * sum_n |b_k[n]|     (LSB)
 
 with j and n running over 0..order and 0..E-1. For an orthonormal basis the Gram term vanishes, and because
 ``sum_n |b_k[n]| <= sqrt(E)`` for a unit vector, the bound is
 
 .. code-block:: none
 
-   |sum_n b_k[n] * y[n]| <= 2^-10 + 2^-6 * sqrt(E)     (LSB)
+   |sum_n b_k[n] * y[n]| <= 2^-17 + 2^-13 * sqrt(E)     (LSB)
 
-which is 0.032 LSB at E = 4 and 0.089 LSB at E = 32. A basis quantized to s1.22 is orthonormal only to within
+which is 0.00025 LSB at E = 4 and 0.00070 LSB at E = 32. A basis quantized to s1.22 is orthonormal only to within
 about 2^-22 per Gram entry, so the tests check the first form, with the Gram term computed from the stored
 words, on every ensemble.
 
