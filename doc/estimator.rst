@@ -73,9 +73,9 @@ and every "+ 2^(k-1)" before such a shift rounds half up. min and max are the in
 Inputs
 ~~~~~~
 
-R0 is the unsigned 59-bit lag-zero sum, and R1 = Re + j Im has signed 59-bit components, both in units of
-2^-10 LSB^2. T is the tap count (1 to 45) and E the ensemble length (4 to 32). Every legal input has
-R0 >= |R1|. The steps below give the stated result for any 59-bit input, legal or not.
+R0 is the unsigned 73-bit lag-zero sum, and R1 = Re + j Im has signed 73-bit components, both in units of
+2^-24 LSB^2. T is the tap count (1 to 45) and E the ensemble length (4 to 32). Every legal input has
+R0 >= |R1|. The steps below give the stated result for any 73-bit input, legal or not.
 
 Tables
 ~~~~~~
@@ -123,12 +123,12 @@ interpolation directly.
 Normalisation
 ~~~~~~~~~~~~~
 
-For an integer v with 0 < v < 2^59, the leading-zero count lz(v) is 58 - floor(log2(v)), that is, the number
-of zero bits above the highest one bit in a 59-bit word. The 16-bit mantissa is
+For an integer v with 0 < v < 2^73, the leading-zero count lz(v) is 72 - floor(log2(v)), that is, the number
+of zero bits above the highest one bit in a 73-bit word. The 16-bit mantissa is
 
 .. code-block:: none
 
-   mant(v) = (v * 2^lz(v)) >> 43                  (2^15 <= mant(v) < 2^16)
+   mant(v) = (v * 2^lz(v)) >> 57                  (2^15 <= mant(v) < 2^16)
 
 that is, the highest 16 bits of v after the shift. Lower bits are dropped.
 
@@ -147,7 +147,7 @@ recip(m) approximates 2^32 / m, and its value lies in 65,536 to 131,072.
 Phase
 ~~~~~
 
-Octant reduction. A = |Re| and B = |Im| (59-bit unsigned, so |-2^58| = 2^58). The swap flag s is 1 when
+Octant reduction. A = |Re| and B = |Im| (73-bit unsigned, so |-2^72| = 2^72). The swap flag s is 1 when
 B > A. The larger value is X = max(A, B) and the smaller is Y = min(A, B). When X = 0 the phase is 0 and the
 remaining steps are skipped.
 
@@ -156,8 +156,8 @@ Ratio. Both values are shifted by the leading-zero count of X:
 .. code-block:: none
 
    n  = lz(X)
-   xm = (X * 2^n) >> 43                           (= mant(X))
-   ym = (Y * 2^n) >> 43                           (0 <= ym <= xm)
+   xm = (X * 2^n) >> 57                           (= mant(X))
+   ym = (Y * 2^n) >> 57                           (0 <= ym <= xm)
    q  = min((ym * recip(xm) + 2^15) >> 16, 65535) (ratio Y/X in units of 2^-16)
 
 Arctangent. With segment j = q >> 9 (0 to 127) and fraction g = q mod 512:
@@ -182,8 +182,9 @@ R1 on the negative real axis (Im = 0, Re < 0) gives p3 = 2048 and so phase -2048
 Log power
 ~~~~~~~~~
 
-The code approximates round(16 * log2(P)) + 160 for the mean power P = R0 * 2^-10 / (E * T) in LSB^2. The
-offset of 160 cancels the 2^-10 unit, so the code is 16 * log2(R0 / (E * T)). With R0 > 0:
+The code approximates round(16 * log2(P)) + 160 for the mean power P = R0 * 2^-24 / (E * T) in LSB^2, so
+code 0 stands for a mean power of 2^-10 LSB^2. The input unit lies 14 octaves (224 codes) below that, and the
+code is 16 * (log2(R0 / (E * T)) - 14). With R0 > 0:
 
 .. code-block:: none
 
@@ -192,11 +193,12 @@ offset of 160 cancels the 2^-10 unit, so the code is 16 * log2(R0 / (E * T)). Wi
    i  = (r >> 9) - 64                             (bits 14 to 9 of r)
    f  = r mod 512
    l  = LOG2[i] + (((LOG2[i+1] - LOG2[i]) * f + 256) >> 9)
-   c  = 4096 * (58 - n0) + l - LOGN[E] - LOGN[T]  (signed, units of 2^-8 code)
+   c  = 4096 * (72 - 14 - n0) + l - LOGN[E] - LOGN[T]  (signed, units of 2^-8 code)
    power = min(max((c + 128) >> 8, 1), 1023)
 
 R0 = 0 gives power 0. E and T are used as 6-bit indices, so an out-of-range value reads the table entry of
-that index, and 0 reads 0. LOGN is never negative, so no code exceeds 944 and the upper clamp never acts.
+that index, and 0 reads 0. The exponent term 72 - 14 - n0 lies between -14 and 58, so c is negative for small
+R0 and the lower clamp gives 1. LOGN is never negative, so no code exceeds 944 and the upper clamp never acts.
 
 Variance
 ~~~~~~~~
@@ -258,14 +260,14 @@ double precision, are:
      - round(atan2(Im, Re) * 2048 / pi), wrapped to -2048 to 2047
      - within 1, modulo 4,096, for every nonzero R1
    * - power
-     - min(max(round(16 * log2(R0 * 2^-10 / (E * T))) + 160, 1), 1023)
+     - min(max(round(16 * log2(R0 * 2^-24 / (E * T))) + 160, 1), 1023)
      - within 1 for R0 > 0
    * - variance
      - min(max(round(255 * (1 - |R1| / R0)), 0), 255)
      - within 1 for R0 > 0 and R0 >= |R1|
 
 The table sizes follow from an error budget with a wide margin. Before its final rounding to a, the
-first-octant angle w / 64 is budgeted to stay within 0.06 LSB of 2048/pi * atan(Y/X) for every 59-bit input.
+first-octant angle w / 64 is budgeted to stay within 0.06 LSB of 2048/pi * atan(Y/X) for every 73-bit input.
 The parts are the arctangent table with its interpolation (below 0.02 LSB for every q), the reciprocal
 (relative error below 2^-15.5 for every mantissa), the dropped low bits of X and Y (at most 2^-15 relative),
 and the rounding of q. A pre-rounding error below 1 LSB is enough for the 1 LSB bound, so results differ
@@ -280,7 +282,7 @@ bit that is reset, and the datapath registers have no reset. No stage stalls. Le
 into a per-byte count and a select in the next stage, and every table read has its own register stage. No
 multiplier is wider than 17 x 9. The three wide products (ym * recip(xm), xm * sq and mg * recip(r)) are
 each formed as two partial products, split on the second operand, and summed in the next stage. No adder is
-wider than 35 bits except the 59-bit negations of stage 2 and the 59-bit compare of stage 3, which have their
+wider than 35 bits except the 73-bit negations of stage 2 and the 73-bit compare of stage 3, which have their
 stages to themselves.
 
 .. list-table::

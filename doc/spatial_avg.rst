@@ -14,8 +14,8 @@ Box and inputs
 ~~~~~~~~~~~~~~
 
 The box of a frame is gates 0 to G-1 of the frame's lines 0 to F·B-1, where line = slot·B + beam. The input
-values a[l][g] = (R0, R1_re, R1_im) of line l and gate g are the autocorrelation sums in units of 2^-10 LSB^2.
-R0 is unsigned, R1_re and R1_im are signed, and each is below 2^52 in magnitude.
+values a[l][g] = (R0, R1_re, R1_im) of line l and gate g are the autocorrelation sums in units of 2^-24 LSB^2.
+R0 is unsigned and at most 2^66, and R1_re and R1_im are signed and below 2^66 in magnitude.
 
 A line is inside the box when it belongs to a well-formed group of the frame. The lines of a dropped slot, the
 lines of the slots that an abort token closes, lines below 0 and lines past the frame's last line are
@@ -60,8 +60,8 @@ For every gate g of every line l inside the box:
    R1_im(l, g)  = sum over T(l, g) of a[l'][g'].R1_im
    taps(l, g)   = number of taps in T(l, g)
 
-The sums are carried in SumW = 59 bits (R0 unsigned, R1_re and R1_im two's complement). At most 45 taps
-of values below 2^52 cannot reach 2^58, so the sums never wrap. The tap count lies between 1 and 45 and is
+The sums are carried in SumW = 73 bits (R0 unsigned, R1_re and R1_im two's complement). At most 45 taps
+of values up to 2^66 stay below 2^72, so the sums never wrap. The tap count lies between 1 and 45 and is
 the product of the axial and lateral counts, because G does not change inside a frame. Ka = 1 and Kl = 1
 pass every input through unchanged with taps = 1.
 
@@ -135,16 +135,16 @@ k-(Ka-1)/2 (rounded down). The leaving tap is 0 while k < Ka. After the line's l
 next line's beats. A step emits a result once k reaches (Ka-1)/2. The axial tap count runs alongside, adding
 one for an entering gate and removing one for a leaving gate.
 
-Axial sums are carried in AxSumW = 57 bits (two's complement, R0 taken as unsigned), which holds 15 inputs
-below 2^52. Each running sum is split at bit 29. The difference of the entering and leaving taps is formed low
+Axial sums are carried in AxSumW = 71 bits (two's complement, R0 taken as unsigned), which holds 15 inputs
+up to 2^66. Each running sum is split at bit 36. The difference of the entering and leaving taps is formed low
 half first, the low accumulator adds the low difference one cycle later, and the high accumulator adds the high
-difference and the registered carry one cycle after that. No add is wider than 29 bits plus a carry, and the
+difference and the registered carry one cycle after that. No add is wider than 36 bits plus a carry, and the
 stage takes one step per cycle.
 
 Line buffer
 ~~~~~~~~~~~
 
-The line buffer is one ``cfi_sram_1p`` of 1,024 words of LineBufW = 350 bits, which maps to eight
+The line buffer is one ``cfi_sram_1p`` of 1,024 words of LineBufW = 434 bits, which maps to eight
 ``fakeram7_256x256`` (two wide, four deep). The word at gate g holds the axial sums and axial tap counts of the
 two most recent lines of the current segment of consecutive lines, the newer one in the upper half.
 
@@ -155,10 +155,10 @@ two most recent lines of the current segment of consecutive lines, the newer one
      - Bits
      - Content
    * - newer
-     - 349:175
-     - R0, R1_re, R1_im (57 bits each) and the axial tap count (4 bits) of the newer line
+     - 433:217
+     - R0, R1_re, R1_im (71 bits each) and the axial tap count (4 bits) of the newer line
    * - older
-     - 174:0
+     - 216:0
      - The same for the line before it
 
 The lateral stage handles every axial result with one of three operations.
@@ -181,8 +181,8 @@ The lateral stage handles every axial result with one of three operations.
 
 The read data is registered before any logic. The output of line m is newer + older + entering for Kl = 3,
 newer + older for Kl = 2, and newer for Kl = 1, where older is left out when line m-1 is outside the box and
-the flush has no entering line. The three operands pass through a 3:2 carry-save stage and a 59-bit add split
-at bit 30 over two cycles. The tap count is the stored axial count times the number of lines used.
+the flush has no entering line. The three operands pass through a 3:2 carry-save stage and a 73-bit add split
+at bit 36 over two cycles. The tap count is the stored axial count times the number of lines used.
 
 Port schedule
 ~~~~~~~~~~~~~
@@ -245,19 +245,19 @@ Storage
      - Size
      - Built from
    * - Line buffer
-     - 1,024 x 350 bits
+     - 1,024 x 434 bits
      - ``cfi_sram_1p``, eight ``fakeram7_256x256``
    * - Input buffer
-     - 2 x 365 bits
+     - 2 x 407 bits
      - ``cfi_skid``, flops
    * - Axial delay line
-     - 16 x 159 bits
+     - 16 x 201 bits
      - Flops
    * - Axial result queue
-     - 8 x 216 bits
+     - 8 x 258 bits
      - ``cfi_fifo``, flops
    * - Output queue
-     - 8 x 199 bits
+     - 8 x 241 bits
      - ``cfi_fifo``, flops
    * - Context FIFO
      - 4 x 201 bits
@@ -266,7 +266,7 @@ Storage
 Timing
 ------
 
-Every add over 30 bits is split with a registered carry. The longest paths are the 16:1 delay-line select
+Every add over 37 bits is split with a registered carry. The longest paths are the 16:1 delay-line select
 behind the step count into the leaving-tap register, the queue head select into the line-buffer address and
 write-data registers, and the carry-save stage with the 30-bit low add behind the registered read data.
 
