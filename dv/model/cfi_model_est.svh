@@ -2,6 +2,8 @@ class cfi_est_model;
 
   localparam int InW = cfi_pkg::SumW;
   localparam int MantW = 16;
+  // 16 * log2 of the sum unit less the code offset of 160, in units of 2^-8 code
+  localparam int PowerOffset = 256 * (160 - 16 * int'(cfi_pkg::AcfFrac));
 
   int recip_table[129];
   int log2_table[65];
@@ -28,15 +30,15 @@ class cfi_est_model;
     for (int k = 1; k < 64; k++) logn_table[k] = round_entry(4096.0 * log2(real'(k)));
   endfunction
 
-  static function int leading_zeros(longint value);
+  static function int leading_zeros(cfi_wide_t value);
     for (int bit_index = InW - 1; bit_index >= 0; bit_index--) begin
       if (value[bit_index]) return InW - 1 - bit_index;
     end
     return InW;
   endfunction
 
-  static function longint mantissa(longint value, int shift);
-    return (value <<< shift) >>> (InW - MantW);
+  static function longint mantissa(cfi_wide_t value, int shift);
+    return longint'((value <<< shift) >>> (InW - MantW));
   endfunction
 
   function longint recip(longint m);
@@ -47,21 +49,22 @@ class cfi_est_model;
     return recip_table[i] - (((longint'(recip_table[i]) - recip_table[i+1]) * f + 128) >>> 8);
   endfunction
 
-  static function longint magnitude(longint value);
+  static function cfi_wide_t magnitude(cfi_wide_t value);
     return value < 0 ? -value : value;
   endfunction
 
-  function void run(longint r0, longint r1_re, longint r1_im, int taps, int ensemble, output int phase,
-                    output int power, output int variance);
-    longint re, im, a_abs, b_abs, x, y, xm, ym, q, w, angle, unfolded;
+  function void run(cfi_wide_t r0, cfi_wide_t r1_re, cfi_wide_t r1_im, int taps, int ensemble,
+                    output int phase, output int power, output int variance);
+    cfi_wide_t re, im, a_abs, b_abs, x, y;
+    longint xm, ym, q, w, angle, unfolded;
     longint r, l, c, sq, mg, pr, rho, code;
     int n, n0, d, j, g, i, f;
     bit swap;
 
-    // inputs as 59-bit words
-    r0 = r0 & ((longint'(1) <<< InW) - 1);
-    re = (r1_re <<< (64 - InW)) >>> (64 - InW);
-    im = (r1_im <<< (64 - InW)) >>> (64 - InW);
+    // inputs as SumW-bit words
+    r0 = r0 & ((cfi_wide_t'(1) <<< InW) - 1);
+    re = (r1_re <<< (WideW - InW)) >>> (WideW - InW);
+    im = (r1_im <<< (WideW - InW)) >>> (WideW - InW);
 
     // octant reduction and ratio
     a_abs = magnitude(re);
@@ -102,7 +105,8 @@ class cfi_est_model;
       i = int'(r >>> 9) - 64;
       f = int'(r % 512);
       l = log2_table[i] + (((longint'(log2_table[i+1]) - log2_table[i]) * f + 256) >>> 9);
-      c = longint'(4096) * (InW - 1 - n0) + l - logn_table[ensemble & 63] - logn_table[taps & 63];
+      c = longint'(4096) * (InW - 1 - n0) + PowerOffset + l - logn_table[ensemble & 63]
+          - logn_table[taps & 63];
       code = (c + 128) >>> 8;
       if (code < 1) code = 1;
       if (code > 1023) code = 1023;

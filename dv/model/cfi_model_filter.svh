@@ -2,17 +2,18 @@ class cfi_filter_model;
 
   int coef[cfi_pkg::CoefPages][cfi_pkg::BasisMax][cfi_pkg::EnsMax];
 
-  // projection sum is in units of 2^-22, c is kept in units of 2^-9
+  // projection sum is in units of 2^-22, c is kept in units of 2^-16
   localparam int ProjShift = cfi_pkg::CoefFrac - cfi_pkg::ProjFrac;
-  // c * b is in units of 2^-31, y is kept in units of 2^-5
+  // c * b is in units of 2^-38, y is kept in units of 2^-12
   localparam int SubShift = cfi_pkg::ProjFrac + cfi_pkg::CoefFrac - cfi_pkg::FiltFrac;
 
   function new();
     foreach (coef[p, k, n]) coef[p][k][n] = 0;
   endfunction
 
-  static function longint round_shift(longint value, int shift);
-    return (value + (longint'(1) <<< (shift - 1))) >>> shift;
+  // floor((value + 2^(shift-1)) / 2^shift)
+  static function cfi_wide_t round_shift(cfi_wide_t value, int shift);
+    return (value + (cfi_wide_t'(1) <<< (shift - 1))) >>> shift;
   endfunction
 
   static function int sign_extend(longint value, int width);
@@ -23,9 +24,9 @@ class cfi_filter_model;
     return int'(value);
   endfunction
 
-  static function longint saturate(longint value, int width);
-    longint high;
-    high = (longint'(1) <<< (width - 1)) - 1;
+  static function cfi_wide_t saturate(cfi_wide_t value, int width);
+    cfi_wide_t high;
+    high = (cfi_wide_t'(1) <<< (width - 1)) - 1;
     if (value > high) return high;
     if (value < -high - 1) return -high - 1;
     return value;
@@ -36,18 +37,18 @@ class cfi_filter_model;
   endfunction
 
   function longint project(int ensemble, int page, int k, int x[]);
-    longint acc;
+    cfi_wide_t acc;
     acc = 0;
-    for (int n = 0; n < ensemble; n++) acc += longint'(coef[page][k][n]) * longint'(x[n]);
-    return saturate(round_shift(acc, ProjShift), cfi_pkg::ProjW);
+    for (int n = 0; n < ensemble; n++) acc += cfi_wide_t'(coef[page][k][n]) * cfi_wide_t'(x[n]);
+    return longint'(saturate(round_shift(acc, ProjShift), cfi_pkg::ProjW));
   endfunction
 
   function void subtract(int ensemble, int order, int page, int x[], longint c[], ref int y[]);
-    longint acc;
+    cfi_wide_t acc;
     y = new[ensemble];
     for (int n = 0; n < ensemble; n++) begin
-      acc = longint'(x[n]) <<< (cfi_pkg::ProjFrac + cfi_pkg::CoefFrac);
-      for (int k = 0; k <= order; k++) acc -= c[k] * longint'(coef[page][k][n]);
+      acc = cfi_wide_t'(x[n]) <<< (cfi_pkg::ProjFrac + cfi_pkg::CoefFrac);
+      for (int k = 0; k <= order; k++) acc -= cfi_wide_t'(c[k]) * cfi_wide_t'(coef[page][k][n]);
       y[n] = int'(saturate(round_shift(acc, SubShift), cfi_pkg::FiltW));
     end
   endfunction

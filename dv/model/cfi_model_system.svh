@@ -242,9 +242,9 @@ class cfi_system_model;
         int xq[];
         int yi[];
         int yq[];
-        longint r0;
-        longint r1_re;
-        longint r1_im;
+        cfi_wide_t r0;
+        cfi_wide_t r1_re;
+        cfi_wide_t r1_im;
         xi = new[ensemble];
         xq = new[ensemble];
         for (int e = 0; e < ensemble; e++) begin
