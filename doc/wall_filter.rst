@@ -126,9 +126,12 @@ Pipeline
 
 A two-entry skid buffer (cfi_skid) takes the sample stream and registers ``s_ready_o``. Behind it the writer
 accepts at most one beat a cycle, stores the sample in the ensemble buffer and starts it down the projection
-pipeline. The ensemble buffer holds three ensembles of up to 32 samples in flops (3 x 32 x 32 bits), used as a
-ring of slots. A slot is normally filled, waits while the projection of its ensemble completes, and is then
-read by the subtraction pass. The group context (E, order, page) is taken from the context of the group's
+pipeline. The ensemble buffer holds three ensembles of up to 32 samples (3 x 32 x 32 bits), used as a ring of
+slots. It is a cfi_sram_1r1w of 96 words of 32 bits at address slot·32 + n, with one write and one read port
+and a registered read one cycle after the address. At 3,072 bits it is below the wrapper's macro threshold, so
+the wrapper builds it from flops. The write is registered and lands in the cycle after the writer accepts the
+sample. A slot is normally filled, waits while the projection of its ensemble completes, and is then read by
+the subtraction pass. The group context (E, order, page) is taken from the context of the group's
 first beat and kept in the writer, so every sample carries its own E, order and page down the pipeline.
 
 The projection pass presents the coefficient address from a register in the cycle after the sample is accepted.
@@ -136,8 +139,8 @@ The returned coefficient row and the sample are registered, and the ten 16 x 24 
 vectors) take two stages. The first forms the products of x with the three bytes of b_k (the top byte signed,
 the others unsigned). The second adds them, separately below and above bit 20, so that no carry crosses bit 20
 and each sum stays short. The accumulators keep the two halves of P_k (27 bits each), the lower one seeded with
-the rounding half 2^12 on the ensemble's first sample. When the last sample has been added, c_k =
-sat28(high·2^7 + floor(low/2^13)) is written to the slot's own coefficient register (3 slots x 10 x 28 bits).
+the rounding half 2^5 on the ensemble's first sample. When the last sample has been added, c_k =
+sat35(high·2^14 + floor(low/2^6)) is written to the slot's own coefficient register (3 slots x 10 x 35 bits).
 Vectors above the order are forced to zero there.
 
 When an ensemble's last sample reaches the coefficient data stage, its descriptor (slot, E, order, page, markers,
@@ -147,10 +150,10 @@ consecutive ensembles leave without a gap. The subtraction pass presents its coe
 sample from the buffer in the same cycle. When the coefficient row returns, the slot's coefficients are loaded
 into a working register on the ensemble's first sample, and the row is registered with the vectors above the
 order cleared, because their words in the store can hold any value. Each c_k·b_k[n] is formed in two stages as
-b_k[n] times seven 4-bit pieces of c_k, summed separately below and above bit 26, the rounding point of y. The
-adder tree sums the lower halves and the upper halves of x[n]·2^31 + 2^25 and the five negated products in two
-levels, and its third level adds the carries of the lower sum, floor(low/2^26), to the upper sum. The result is
-floor((S[n] + 2^25)/2^26) exactly, and y[n] is its saturation.
+b_k[n] times seven 5-bit pieces of c_k (the top piece signed), summed separately below and above bit 26, the
+rounding point of y. The adder tree sums the lower halves and the upper halves of x[n]·2^38 + 2^25 and the five
+negated products in two levels, and its third level adds the carries of the lower sum, floor(low/2^26), to the
+upper sum. The result is floor((S[n] + 2^25)/2^26) exactly, and y[n] is its saturation.
 
 .. list-table:: Stage timing, in cycles after the writer accepts the sample (projection) or the sequencer
    issues it (subtraction)
@@ -160,7 +163,7 @@ floor((S[n] + 2^25)/2^26) exactly, and y[n] is its saturation.
      - Projection pass
      - Subtraction pass
    * - 1
-     - coefficient address
+     - coefficient address, buffer write
      - coefficient address, buffer read
    * - 2
      -
@@ -200,13 +203,15 @@ Buffer slots
 A slot is pending from the acceptance of its ensemble's last sample until the sequencer issues that
 ensemble's last sample. The writer may write sample n into a pending slot only while the subtraction pass is
 reading that slot and has already issued sample n, and it may never write the last sample of its own ensemble
-there. A slot therefore holds at most one ensemble that still has to be subtracted, and an overwritten sample
-has always been read, since a buffer write and the subtraction's read of the same entry on one edge return the
-old value to the read.
+there. A slot therefore holds at most one ensemble that still has to be subtracted. The read of an issued
+sample is presented no later than the cycle in which the writer accepts the sample that replaces it, and the
+write lands one cycle after that. An overwritten sample has therefore always been read, and a write never meets
+the read of the same entry on one edge. The filter does not depend on what the wrapper returns for such a pair
+(the old word from flops, unknown bits from a macro).
 
 At a fixed E the writer enters the third slot after the one that is being read 2E+1 cycles after that slot's
-last sample was accepted, while the read of sample n of that slot is issued 6+n cycles after it. At E = 4 the
-margin is three cycles, so the filter accepts one sample a cycle at every fixed configuration, across
+last sample was accepted, while the read of sample n of that slot is presented 6+n cycles after it. At E = 4
+the margin is three cycles, so the filter accepts one sample a cycle at every fixed configuration, across
 ensembles, lines, groups and frames. Two slots would leave no margin at E = 4.
 
 Flow control
@@ -276,6 +281,8 @@ Assertions
      - the writer never completes an ensemble in a pending slot
    * - FilterBufferNoOverwrite, FilterBufferReadWritten
      - every buffered sample is read exactly once before it is overwritten (simulation only)
+   * - FilterBufferNoCollision
+     - the buffer is never written and read at the same address in one cycle
    * - FilterCoefReady, FilterCoefNotOverwritten
      - c_k of a slot is complete when loaded and is not replaced before it is loaded
    * - FilterSequencedPending, FilterSlotRange
@@ -296,8 +303,9 @@ taken on the edge that ends the previous one (FilterBackToBack) and both coeffic
 Resources
 ---------
 
-The filter has twenty multipliers: ten 16 x 24 in the projection pass and ten 28 x 24 in the subtraction
-pass, each in two stages after its registered inputs. The flops in arrays are the ensemble buffer (3,072
-bits), the slot coefficients (840 bits), the working coefficients (560 bits), the registered coefficient rows
-(one for the projection pass and one for each component of the subtraction pass, 3 x 120 bits), the output
-queue (16 x 56 bits) and the context queue (4 contexts).
+The filter has twenty multipliers: ten 16 x 24 in the projection pass and ten 35 x 24 in the subtraction
+pass, each in two stages after its registered inputs. The ensemble buffer (3,072 bits) sits behind the RAM
+wrapper as described above. The other flops in arrays are the slot coefficients (1,050 bits), the working
+coefficients (350 bits), the registered coefficient rows (one for the projection pass and one for each
+component of the subtraction pass, 3 x 120 bits), the output queue (16 x 70 bits) and the context queue (4
+contexts).

@@ -178,31 +178,53 @@ module cfi_wall_filter
   end
 
   // ensemble buffer
-  cfi_iq_t buffer_q[Slots][EnsMax];
-  cfi_iq_t buffer_word;
-  cfi_iq_t buffer_read_q;
+  localparam int unsigned BufferDepth = Slots * EnsMax;
+  localparam int unsigned BufferAddrW = BufferSlotW + EnsIdxW;
+
+  logic buffer_write_q;
+  logic [BufferAddrW-1:0] buffer_write_addr_q;
+  cfi_iq_t buffer_write_data_q;
+  logic buffer_read;
+  logic [BufferAddrW-1:0] buffer_read_addr;
+  cfi_iq_t buffer_read_data;
   cfi_iq_t buffer_read_d_q;
 
   sub_stage_t sub_q[OutStage+1];
   logic [OutStage:0] sub_valid_q;
 
-  always_ff @(posedge clk_i) begin
-    if (in_accept && !in_token) begin
-      buffer_q[write_slot_q][write_index_q] <= in_beat.iq;
+  // The write lands one cycle after the writer takes the sample. A sample being overwritten was issued at
+  // least one cycle before, so a write never meets the read of its entry on one edge.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      buffer_write_q <= 1'b0;
+    end else begin
+      buffer_write_q <= in_accept && !in_token;
     end
-    buffer_read_q   <= buffer_word;
-    buffer_read_d_q <= buffer_read_q;
   end
 
-  // slot select, written out because three slots leave one index value unused
-  always_comb begin
-    buffer_word = buffer_q[0][sub_q[0].index];
-    for (int slot = 1; slot < Slots; slot++) begin
-      if (sub_q[0].slot == BufferSlotW'(slot)) begin
-        buffer_word = buffer_q[slot][sub_q[0].index];
-      end
-    end
+  always_ff @(posedge clk_i) begin
+    buffer_write_addr_q <= {write_slot_q, write_index_q};
+    buffer_write_data_q <= in_beat.iq;
+    buffer_read_d_q <= buffer_read_data;
   end
+
+  assign buffer_read = sub_valid_q[0] && !sub_q[0].token;
+  assign buffer_read_addr = {sub_q[0].slot, sub_q[0].index};
+
+  cfi_sram_1r1w #(
+      .Depth(BufferDepth),
+      .Width($bits(cfi_iq_t))
+  ) u_buffer (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .read_i      (buffer_read),
+      .read_addr_i (buffer_read_addr),
+      .read_data_o (buffer_read_data),
+      .write_i     (buffer_write_q),
+      .write_addr_i(buffer_write_addr_q),
+      .write_data_i(buffer_write_data_q),
+      .write_mask_i('1)
+  );
 
   cfi_fifo #(
       .Width($bits(cfi_ctx_t)),
@@ -504,6 +526,8 @@ module cfi_wall_filter
   `CFI_ASSERT(FilterPendingDisjoint,
               !(in_accept && !in_token && in_last && pending_q[write_slot_q]))
   `CFI_ASSERT(FilterSlotRange, write_slot_q < BufferSlotW'(Slots))
+  `CFI_ASSERT(FilterBufferNoCollision,
+              !(buffer_write_q && buffer_read && buffer_write_addr_q == buffer_read_addr))
   `CFI_ASSERT(FilterCoefReady, c_load |-> c_ready_q[sub_q[LoadStage].slot])
   `CFI_ASSERT(FilterCoefNotOverwritten, proj_done |-> !c_ready_q[proj_done_slot])
   `CFI_ASSERT(FilterSequencedPending, seq_issue && !seq_desc_q.token |-> pending_q[seq_desc_q.slot])
@@ -525,26 +549,23 @@ module cfi_wall_filter
 
 `ifndef SYNTHESIS
   // every sample is read exactly once by the subtraction pass before it is overwritten
-  logic [Slots-1:0][EnsMax-1:0] unread_q;
+  logic [BufferDepth-1:0] unread_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       unread_q <= '0;
     end else begin
-      if (sub_valid_q[0] && !sub_q[0].token) begin
-        unread_q[sub_q[0].slot][sub_q[0].index] <= 1'b0;
+      if (buffer_read) begin
+        unread_q[buffer_read_addr] <= 1'b0;
       end
-      if (in_accept && !in_token) begin
-        unread_q[write_slot_q][write_index_q] <= 1'b1;
+      if (buffer_write_q) begin
+        unread_q[buffer_write_addr_q] <= 1'b1;
       end
     end
   end
 
-  `CFI_ASSERT(
-      FilterBufferNoOverwrite,
-      in_accept && !in_token |-> !unread_q[write_slot_q][write_index_q] || (sub_valid_q[0] && !sub_q[0].token && sub_q[0].slot == write_slot_q && sub_q[0].index == write_index_q))
-  `CFI_ASSERT(FilterBufferReadWritten,
-              sub_valid_q[0] && !sub_q[0].token |-> unread_q[sub_q[0].slot][sub_q[0].index])
+  `CFI_ASSERT(FilterBufferNoOverwrite, buffer_write_q |-> !unread_q[buffer_write_addr_q])
+  `CFI_ASSERT(FilterBufferReadWritten, buffer_read |-> unread_q[buffer_read_addr])
 `endif
 
 endmodule

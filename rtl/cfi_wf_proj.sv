@@ -115,7 +115,7 @@ module cfi_wf_proj
     end
   end
 
-  // floor((P + 2^12) / 2^13) from the two halves, saturation, unused vectors forced to zero
+  // floor((P + 2^5) / 2^6) from the two halves, saturation, unused vectors forced to zero
   logic signed [JoinW-1:0] joined_i[BasisMax];
   logic signed [JoinW-1:0] joined_q[BasisMax];
 

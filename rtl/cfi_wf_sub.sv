@@ -12,7 +12,7 @@ module cfi_wf_sub
     output logic signed [   FiltW-1:0]            y_o
 );
 
-  localparam int unsigned ChunkW = 4;
+  localparam int unsigned ChunkW = 5;
   localparam int unsigned SampleShift = ProjFrac + CoefFrac;
   localparam int unsigned SplitAt = SampleShift - FiltFrac;
   localparam int unsigned Chunks = (ProjW + ChunkW - 1) / ChunkW;
@@ -64,7 +64,7 @@ module cfi_wf_sub
     );
   end
 
-  // S = x * 2^31 + 2^25 - sum of c_k * b_k, kept as high * 2^26 + low
+  // S + 2^25 = x * 2^38 + 2^25 - sum of c_k * b_k, kept as high * 2^26 + low
   always_ff @(posedge clk_i) begin
     low_rest_q <= RoundHalf - TotalW'(low[4]);
     low_pair_a_q <= TotalW'(low[0]) + TotalW'(low[1]);

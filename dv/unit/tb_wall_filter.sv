@@ -6,6 +6,7 @@ module tb_wall_filter;
   localparam int WatchdogCycles = 20000;
   localparam int MaxCycles = 3_000_000;
   localparam int FiltMaxValue = (1 << (FiltW - 1)) - 1;
+  localparam int ProjectionLatency = 6;
 
   typedef enum int {
     DataRandom,
@@ -294,14 +295,14 @@ module tb_wall_filter;
   function automatic void check_orthogonality(ensemble_check e, longint c[BasisMax], int y[$]);
     for (int k = 0; k <= e.order; k++) begin
       longint dot = 0;
-      real bound = 2.0 ** -10;
+      real bound = 2.0 ** (-int'(ProjFrac) - 1);
       real abs_sum = 0.0;
       real measured;
       for (int n = 0; n < e.ensemble; n++) begin
         dot += longint'(e.basis[k][n]) * y[n];
         abs_sum += absolute(real'(e.basis[k][n])) / 2.0 ** CoefFrac;
       end
-      bound += 2.0 ** -6 * abs_sum;
+      bound += 2.0 ** (-int'(FiltFrac) - 1) * abs_sum;
       for (int j = 0; j <= e.order; j++) begin
         longint gram = 0;
         for (int n = 0; n < e.ensemble; n++) gram += longint'(e.basis[k][n]) * e.basis[j][n];
@@ -319,12 +320,12 @@ module tb_wall_filter;
   // clutter lying in the basis span leaves only the rounding residue
   function automatic void check_clutter_residue(ensemble_check e, int y[$]);
     for (int n = 0; n < e.ensemble; n++) begin
-      real bound = 2.0 ** -6;
+      real bound = 2.0 ** (-int'(FiltFrac) - 1);
       real residue = absolute(real'(y[n])) / 2.0 ** FiltFrac;
       for (int k = 0; k <= e.order; k++) begin
-        bound += 2.0 ** -10 * absolute(real'(e.basis[k][n])) / 2.0 ** CoefFrac;
+        bound += 2.0 ** (-int'(ProjFrac) - 1) * absolute(real'(e.basis[k][n])) / 2.0 ** CoefFrac;
         // leakage of the span through the quantised basis, at most half a basis LSB per word
-        bound += 2.0 ** -(CoefFrac + 1) * (real'(e.ensemble) * 32768.0 + 2.0 ** 17.5);
+        bound += 2.0 ** (-int'(CoefFrac) - 1) * (real'(e.ensemble) * 32768.0 + 2.0 ** 17.5);
       end
       if (residue > worst_clutter_residue) worst_clutter_residue = residue;
       if (residue > bound)
@@ -507,7 +508,7 @@ module tb_wall_filter;
     end
     if (fixed_stalls != 0) fail($sformatf("%0d input stall cycles at a fixed E", fixed_stalls));
 
-    // one stall of at most E_old plus the projection latency of 6 cycles is allowed
+    // one stall of at most E_old plus the projection latency is allowed
     drive_descriptor(rate_group(EnsMax, 0, 0));
     stall_cycles = 0;
     count_stalls = 1'b1;
@@ -515,9 +516,9 @@ module tb_wall_filter;
     repeat (3) drive_descriptor(rate_group(EnsMin, 0, 0));
     count_stalls = 1'b0;
     $display("wall filter: E=%0d to E=%0d at full rate, %0d stall cycles, limit %0d", EnsMax, EnsMin,
-             stall_cycles, EnsMax + 6);
-    if (stall_cycles > EnsMax + 6) fail($sformatf("%0d stall cycles when E drops, limit %0d", stall_cycles,
-                                                  EnsMax + 6));
+             stall_cycles, EnsMax + ProjectionLatency);
+    if (stall_cycles > EnsMax + ProjectionLatency)
+      fail($sformatf("%0d stall cycles when E drops, limit %0d", stall_cycles, EnsMax + ProjectionLatency));
   endtask
 
   // monitor
