@@ -45,14 +45,14 @@ Pipeline
 --------
 
 A skid buffer (cfi_skid) registers ``s_ready_o``. Every accepted sample is registered together with the previous
-sample of the stream, one pair of operand registers for each of the six 24 x 24 products: yi², yq²,
+sample of the stream, one pair of operand registers for each of the six 31 x 31 products: yi², yq²,
 yi[n]·yi[n-1], yq[n]·yq[n-1], yq[n]·yi[n-1] and yi[n]·yq[n-1]. A product takes two stages, the first forming the
-first factor times six 4-bit pieces of the second, the second adding them separately below and above bit 24, so
-that no carry crosses bit 24. The next stage adds the products into the three per-sample terms, half by half,
-with the lag-one terms forced to zero on the ensemble's first sample, and the stage after that adds the terms
-into the ensemble sums, also half by half (34 bits each), restarting on the first sample. When the ensemble's
-last sample has been added, each sum is joined as (high + floor(low/2^24))·2^24 + (low mod 2^24) on its way into
-a four-entry output queue, and a flop stage drives ``m_beat_o``. The queue, its credits and the flop stage are
+first factor times eight 4-bit pieces of the second (the top piece signed), the second adding them separately
+below and above bit 31, so that no carry crosses bit 31. The next stage adds the products into the three
+per-sample terms, half by half, with the lag-one terms forced to zero on the ensemble's first sample, and the
+stage after that adds the terms into the ensemble sums, also half by half (41 bits each), restarting on the first
+sample. When the ensemble's last sample has been added, each sum is joined as (high + floor(low/2^31))·2^31 +
+(low mod 2^31) on its way into a four-entry output queue, and a flop stage drives ``m_beat_o``. The queue, its credits and the flop stage are
 the output stage (cfi_out_stage) that the wall filter uses too.
 
 .. list-table:: Stage timing, in cycles after a sample is accepted

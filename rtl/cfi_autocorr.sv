@@ -17,7 +17,7 @@ module cfi_autocorr
   localparam int unsigned OutDepth = 4;
   localparam int unsigned MultStages = 2;
   localparam int unsigned ChunkW = 4;
-  localparam int unsigned SplitAt = 24;
+  localparam int unsigned SplitAt = FiltW;
   localparam int unsigned Chunks = (FiltW + ChunkW - 1) / ChunkW;
   localparam int unsigned LowW = SplitAt + $clog2(Chunks);
   localparam int unsigned HighW = 2 * FiltW - SplitAt + $clog2(Chunks);
