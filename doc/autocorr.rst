@@ -52,8 +52,8 @@ below and above bit 31, so that no carry crosses bit 31. The next stage adds the
 per-sample terms, half by half, with the lag-one terms forced to zero on the ensemble's first sample, and the
 stage after that adds the terms into the ensemble sums, also half by half (41 bits each), restarting on the first
 sample. When the ensemble's last sample has been added, each sum is joined as (high + floor(low/2^31))·2^31 +
-(low mod 2^31) on its way into a four-entry output queue, and a flop stage drives ``m_beat_o``. The queue, its credits and the flop stage are
-the output stage (cfi_out_stage) that the wall filter uses too.
+(low mod 2^31) on its way into a four-entry output queue, and a flop stage drives ``m_beat_o``. The queue, its
+credits and the flop stage are the output stage (cfi_out_stage) that the wall filter uses too.
 
 .. list-table:: Stage timing, in cycles after a sample is accepted
    :header-rows: 1
