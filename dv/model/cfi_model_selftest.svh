@@ -1,4 +1,3 @@
-// hand-checked vectors of the numeric stages, with values past 64 bits
 class cfi_model_selftest;
 
   static int failures;
