@@ -2,11 +2,11 @@ package cfi_sa_pkg;
 
   import cfi_pkg::*;
 
-  // axial sums of up to AxialMax inputs below 2^52
+  // axial sums of up to AxialMax inputs of at most 2^66, split near the middle for timing
   localparam int unsigned AxSumW = AcfW + 4;
-  localparam int unsigned AxLoW = 29;
+  localparam int unsigned AxLoW = (AxSumW + 1) / 2;
   localparam int unsigned AxHiW = AxSumW - AxLoW;
-  localparam int unsigned SumLoW = 30;
+  localparam int unsigned SumLoW = SumW / 2;
   localparam int unsigned SumHiW = SumW - SumLoW;
   localparam int unsigned LineBufDepth = GateMax;
   localparam int unsigned StepW = GateW;

@@ -1,6 +1,6 @@
 `include "cfi_assert.svh"
 
-// running sum of one component, carry split so that no add is wider than AxHiW + 1 bits
+// running sum of one component, carry split at bit AxLoW
 module cfi_sa_runsum
   import cfi_sa_pkg::*;
 (

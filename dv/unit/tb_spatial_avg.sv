@@ -4,7 +4,9 @@ module tb_spatial_avg;
   import cfi_model_pkg::*;
 
   localparam int WatchdogCycles = 200000;
-  localparam longint ValueLimit = longint'(1) <<< 52;
+  // autocorrelation sums: R0 at most 2^66, |R1_re| and |R1_im| below 2^66
+  localparam int ValueBits = 66;
+  localparam cfi_wide_t ValueLimit = cfi_wide_t'(1) <<< ValueBits;
 
   typedef enum int {
     SlotGroup,
@@ -74,23 +76,38 @@ module tb_spatial_avg;
     if (errors <= 20) $error("%s", message);
   endfunction
 
-  function automatic longint random_below(longint limit);
-    longint value = {$urandom(), $urandom()};
-    if (value < 0) value = -value;
+  function automatic cfi_wide_t random_below(cfi_wide_t limit);
+    cfi_wide_t value = {1'b0, 127'({$urandom(), $urandom(), $urandom(), $urandom()})};
     return limit > 0 ? value % limit : 0;
   endfunction
 
-  // a legal autocorrelation value: R0 below 2^52 and at least each |R1| component
+  // a legal autocorrelation value: R0 at most 2^66 and at least each |R1| component
   function automatic cfi_acf_val_t random_value();
     cfi_acf_val_t v;
-    int width = $urandom_range(3) == 0 ? 52 : 1 + $urandom_range(51);
-    v.r0 = random_below(longint'(1) <<< width);
-    if ($urandom_range(15) == 0) v.r0 = ValueLimit - 1;
-    v.r1_re = random_below(v.r0 + 1);
-    v.r1_im = random_below(v.r0 + 1);
+    cfi_wide_t r1_limit;
+    int width = $urandom_range(3) == 0 ? ValueBits : 1 + $urandom_range(ValueBits - 1);
+    v.r0 = random_below(cfi_wide_t'(1) <<< width);
+    case ($urandom_range(15))
+      0: v.r0 = ValueLimit;
+      1: v.r0 = ValueLimit - 1;
+      default: ;
+    endcase
+    r1_limit = (v.r0 < ValueLimit) ? v.r0 + 1 : ValueLimit;
+    v.r1_re = random_below(r1_limit);
+    v.r1_im = random_below(r1_limit);
+    if ($urandom_range(7) == 0) v.r1_re = r1_limit - 1;
+    if ($urandom_range(7) == 0) v.r1_im = r1_limit - 1;
     if ($urandom_range(1)) v.r1_re = -v.r1_re;
     if ($urandom_range(1)) v.r1_im = -v.r1_im;
     return v;
+  endfunction
+
+  // output sums as exact numbers, R0 unsigned and R1 signed
+  function automatic bit sums_differ(cfi_sum_t seen, cfi_sum_val_t want);
+    cfi_wide_t r0 = cfi_wide_t'({1'b0, seen.r0});
+    cfi_wide_t r1_re = cfi_wide_t'(seen.r1_re);
+    cfi_wide_t r1_im = cfi_wide_t'(seen.r1_im);
+    return r0 != want.r0 || r1_re != want.r1_re || r1_im != want.r1_im || int'(seen.taps) != want.taps;
   endfunction
 
   // frame plan
@@ -323,8 +340,7 @@ module tb_spatial_avg;
               fail($sformatf("beat %0d: line %0d, expected %0d", beats_out, m_beat_o.line, e.line));
             if (e.check_ctx && m_beat_o.ctx !== e.ctx)
               fail($sformatf("beat %0d: context of line %0d differs", beats_out, e.line));
-            if (longint'(m_beat_o.sum.r0) != e.sum.r0 || longint'(m_beat_o.sum.r1_re) != e.sum.r1_re
-                || longint'(m_beat_o.sum.r1_im) != e.sum.r1_im || int'(m_beat_o.sum.taps) != e.sum.taps)
+            if (sums_differ(m_beat_o.sum, e.sum))
               fail($sformatf("line %0d gate %0d: sums (%0d, %0d, %0d) taps %0d, expected (%0d, %0d, %0d) taps %0d",
                              e.line, beats_out, m_beat_o.sum.r0, m_beat_o.sum.r1_re, m_beat_o.sum.r1_im,
                              m_beat_o.sum.taps, e.sum.r0, e.sum.r1_re, e.sum.r1_im, e.sum.taps));
