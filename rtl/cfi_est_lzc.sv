@@ -2,7 +2,7 @@
 
 // leading-zero count in two stages, per byte and then the first nonzero byte
 module cfi_est_lzc #(
-    parameter  int unsigned Width     = 59,
+    parameter  int unsigned Width     = 73,
     localparam int unsigned Groups    = (Width + 7) / 8,
     localparam int unsigned GroupIdxW = (Groups > 1) ? $clog2(Groups) : 1,
     localparam int unsigned CountW    = GroupIdxW + 3

@@ -6,7 +6,7 @@ module cfi_est_power
   import cfi_est_tables_pkg::*;
 #(
     parameter  int unsigned Stages = 21,
-    localparam int unsigned ShiftW = 6
+    localparam int unsigned ShiftW = $clog2(SumW)
 ) (
     // each module checks only the stages it owns
     /* verilator lint_off UNUSEDSIGNAL */
@@ -28,7 +28,9 @@ module cfi_est_power
   localparam int unsigned LogSumW = LogCountW + 1;
   localparam int unsigned FineW = Log2BaseW + 1;
   localparam int unsigned CodeW = 20;
-  localparam int unsigned ExponentMax = SumW - 1;
+  // code 0 sits at a mean power of 2^-10 LSB^2, AcfFrac - 10 octaves above the input unit
+  localparam int unsigned CodeZeroLog = 10;
+  localparam int ExponentMax = SumW - 1 - (AcfFrac - CodeZeroLog);
   localparam logic signed [CodeW-9:0] CodeMin = 1;
   localparam logic signed [CodeW-9:0] CodeMax = (1 << PowerW) - 1;
 
@@ -136,7 +138,7 @@ module cfi_est_power
   logic signed [CodeW-1:0] exponent_term;
   logic signed [CodeW-1:0] s8_code_q;
 
-  assign exponent_term = CodeW'(ExponentMax - 32'(s7_shift)) <<< 12;
+  assign exponent_term = (CodeW'(ExponentMax) - CodeW'(s7_shift)) <<< 12;
 
   always_ff @(posedge clk_i) begin
     s8_code_q <= exponent_term + CodeW'(s7_fine_q) - CodeW'(s7_log_sum);

@@ -6,7 +6,7 @@ module cfi_est_variance
   import cfi_est_tables_pkg::*;
 #(
     parameter  int unsigned Stages = 21,
-    localparam int unsigned ShiftW = 6
+    localparam int unsigned ShiftW = $clog2(SumW)
 ) (
     input  logic                 clk_i,
     input  logic                 rst_ni,

@@ -18,7 +18,7 @@ module cfi_estimator
   localparam int unsigned CtxDepth = 5;
   localparam int unsigned UsedW = $clog2(OutDepth + 1);
   localparam int unsigned CtxCountW = $clog2(CtxDepth + 1);
-  localparam int unsigned ShiftW = 6;
+  localparam int unsigned ShiftW = $clog2(SumW);
 
   typedef struct packed {
     cfi_line_mark_t   mark;

@@ -9,11 +9,14 @@ module tb_estimator;
   localparam real Pi = 3.14159265358979323846;
 
   typedef struct {
-    longint r0;
-    longint re;
-    longint im;
+    cfi_wide_t r0;
+    cfi_wide_t re;
+    cfi_wide_t im;
     int taps;
   } input_t;
+
+  // squares of 73-bit values
+  typedef bit [2*SumW+1:0] square_t;
 
   typedef struct {
     cfi_line_mark_t mark;
@@ -75,8 +78,12 @@ module tb_estimator;
     if (errors <= 20) $error("%s", message);
   endfunction
 
-  function automatic longint random_long();
-    return {$urandom(), $urandom()};
+  function automatic cfi_wide_t random_wide();
+    return {$urandom(), $urandom(), $urandom(), $urandom()};
+  endfunction
+
+  function automatic cfi_wide_t mask_of(int width);
+    return (cfi_wide_t'(1) <<< width) - 1;
   endfunction
 
   // closed forms
@@ -96,7 +103,7 @@ module tb_estimator;
         fail($sformatf("phase %0d, closed form %0d for R1 = (%0d, %0d)", phase, closed, v.re, v.im));
     end
     if (v.r0 > 0) begin
-      real mean = real'(v.r0) * 2.0 ** -10 / (real'(ensemble) * real'(v.taps));
+      real mean = real'(v.r0) * 2.0 ** (-real'(AcfFrac)) / (real'(ensemble) * real'(v.taps));
       int closed = int'(16.0 * $ln(mean) / $ln(2.0)) + 160;
       int error;
       if (closed < 1) closed = 1;
@@ -121,23 +128,27 @@ module tb_estimator;
     end
   endfunction
 
-  // legal inputs: R0 at least |R1|, decided in exact 128-bit arithmetic
-  function automatic longint r0_above(longint re, longint im, int extra_bits);
+  // legal inputs: R0 at least |R1|, decided in exact arithmetic from a rounded estimate and Newton steps
+  function automatic cfi_wide_t r0_above(cfi_wide_t re, cfi_wide_t im, int extra_bits);
     real magnitude = $sqrt(real'(re) * real'(re) + real'(im) * real'(im));
-    longint limit = (longint'(1) <<< SumW) - 1;
-    longint re_abs = re < 0 ? -re : re;
-    longint im_abs = im < 0 ? -im : im;
-    logic [127:0] square = 128'(re_abs) * 128'(re_abs) + 128'(im_abs) * 128'(im_abs);
-    longint r0 = longint'($ceil(magnitude)) - 64;
-    if (r0 < re_abs) r0 = re_abs;
-    if (r0 < im_abs) r0 = im_abs;
-    while (128'(r0) * 128'(r0) < square) r0++;
-    if (extra_bits > 0) r0 += random_long() & ((longint'(1) <<< extra_bits) - 1);
-    if (r0 > limit || r0 < 0) r0 = limit;
+    cfi_wide_t limit = mask_of(SumW);
+    square_t re_abs = square_t'(re < 0 ? -re : re);
+    square_t im_abs = square_t'(im < 0 ? -im : im);
+    square_t square = re_abs * re_abs + im_abs * im_abs;
+    square_t root = square_t'(longint'($floor(magnitude / 2.0 ** 16))) << 16;
+    cfi_wide_t r0;
+    repeat (2) if (root != 0) root = (root + square / root) >> 1;
+    while (root * root < square) root++;
+    while (root > 0 && (root - 1) * (root - 1) >= square) root--;
+    if (root < re_abs) root = re_abs;
+    if (root < im_abs) root = im_abs;
+    r0 = cfi_wide_t'(root);
+    if (extra_bits > 0) r0 += random_wide() & mask_of(extra_bits);
+    if (r0 > limit) r0 = limit;
     return r0;
   endfunction
 
-  function automatic void add(longint r0, longint re, longint im, int taps);
+  function automatic void add(cfi_wide_t r0, cfi_wide_t re, cfi_wide_t im, int taps);
     input_t v;
     v.r0 = r0;
     v.re = re;
@@ -146,11 +157,12 @@ module tb_estimator;
     pending.push_back(v);
   endfunction
 
-  function automatic void add_legal(longint re, longint im, int extra_bits);
+  function automatic void add_legal(cfi_wide_t re, cfi_wide_t im, int extra_bits);
     add(r0_above(re, im, extra_bits), re, im, 1 + $urandom_range(44));
   endfunction
 
-  function automatic void place_octant(longint x, longint y, int octant, output longint re, output longint im);
+  function automatic void place_octant(cfi_wide_t x, cfi_wide_t y, int octant, output cfi_wide_t re,
+                                       output cfi_wide_t im);
     case (octant)
       0: begin re = x; im = y; end
       1: begin re = y; im = x; end
@@ -167,9 +179,9 @@ module tb_estimator;
     int octant = 0;
     for (int x = 256; x < 512; x++) begin
       for (int y = 0; y <= x; y++) begin
-        longint re, im;
+        cfi_wide_t re, im;
         int shift = $urandom_range(SumW - 1 - 10);
-        place_octant(longint'(x) <<< shift, longint'(y) <<< shift, octant, re, im);
+        place_octant(cfi_wide_t'(x) <<< shift, cfi_wide_t'(y) <<< shift, octant, re, im);
         add_legal(re, im, $urandom_range(shift + 10));
         octant = (octant + 1) % 8;
       end
@@ -177,10 +189,11 @@ module tb_estimator;
   endfunction
 
   function automatic void build_edges();
-    longint big = (longint'(1) <<< (SumW - 1)) - 1;
-    longint most_negative = -(longint'(1) <<< (SumW - 1));
-    longint full = (longint'(1) <<< SumW) - 1;
-    longint values[$] = '{1, 2, 3, 255, 256, 65535, 65536, 1 << 30, big >> 1, big};
+    cfi_wide_t big = mask_of(SumW - 1);
+    cfi_wide_t most_negative = -(cfi_wide_t'(1) <<< (SumW - 1));
+    cfi_wide_t full = mask_of(SumW);
+    cfi_wide_t values[$] = '{1, 2, 3, 255, 256, 65535, 65536, 1 << 30, cfi_wide_t'(1) <<< 62,
+                             cfi_wide_t'(1) <<< 66, big >> 1, big};
 
     // all zero, and R0 alone
     add(0, 0, 0, 1);
@@ -191,7 +204,7 @@ module tb_estimator;
 
     // axes and diagonals, the negative real axis, R0 equal to |R1|
     foreach (values[i]) begin
-      longint v = values[i];
+      cfi_wide_t v = values[i];
       add(v, v, 0, 1);
       add(v, -v, 0, 1);
       add(v, 0, v, 1);
@@ -208,7 +221,7 @@ module tb_estimator;
 
     // pythagorean magnitudes give R0 = |R1| exactly off the axes
     for (int k = 1; k < 40; k++) begin
-      longint scale = longint'(1) <<< $urandom_range(50);
+      cfi_wide_t scale = cfi_wide_t'(1) <<< $urandom_range(SumW - 6);
       add(5 * scale, 3 * scale, 4 * scale, 1 + $urandom_range(44));
       add(13 * scale, -12 * scale, 5 * scale, 1 + $urandom_range(44));
       add(25 * scale, -7 * scale, -24 * scale, 1 + $urandom_range(44));
@@ -228,11 +241,11 @@ module tb_estimator;
   // every 16-bit mantissa once as X and once as the mantissa of R0, so every interpolation input is reached
   function automatic void build_mantissas();
     for (int i = 0; i < (1 << 15); i++) begin
-      longint x = longint'((1 << 15) + i);
-      longint y = random_below_long(x + 1);
-      longint r = longint'((1 << 15) + (i * 7919) % (1 << 15));
+      cfi_wide_t x = cfi_wide_t'((1 << 15) + i);
+      cfi_wide_t y = random_below_wide(x + 1);
+      cfi_wide_t r = cfi_wide_t'((1 << 15) + (i * 7919) % (1 << 15));
       int shift = $urandom_range(SumW - 18);
-      longint re, im;
+      cfi_wide_t re, im;
       place_octant(x <<< shift, y <<< shift, i % 8, re, im);
       add(r <<< (shift + 2), re, im, 1 + $urandom_range(44));
     end
@@ -242,27 +255,27 @@ module tb_estimator;
   function automatic void build_ratios();
     for (int y = 0; y < (1 << 16); y++) begin
       int shift = $urandom_range(SumW - 18);
-      longint re, im;
-      place_octant(longint'(65535) <<< shift, longint'(y) <<< shift, y % 8, re, im);
+      cfi_wide_t re, im;
+      place_octant(cfi_wide_t'(65535) <<< shift, cfi_wide_t'(y) <<< shift, y % 8, re, im);
       add_legal(re, im, $urandom_range(shift));
     end
   endfunction
 
-  function automatic longint random_below_long(longint limit);
-    longint value = random_long() & ((longint'(1) <<< 62) - 1);
+  function automatic cfi_wide_t random_below_wide(cfi_wide_t limit);
+    cfi_wide_t value = random_wide() & mask_of(126);
     return value % limit;
   endfunction
 
   function automatic void build_random(int count);
     for (int i = 0; i < count; i++) begin
       int width = 1 + $urandom_range(SumW - 2);
-      longint mask = (longint'(1) <<< width) - 1;
-      longint re = random_long() & mask;
-      longint im = random_long() & (($urandom_range(3) == 0) ? (mask >> $urandom_range(width)) : mask);
+      cfi_wide_t mask = mask_of(width);
+      cfi_wide_t re = random_wide() & mask;
+      cfi_wide_t im = random_wide() & (($urandom_range(3) == 0) ? (mask >> $urandom_range(width)) : mask);
       if ($urandom_range(1)) re = -re;
       if ($urandom_range(1)) im = -im;
       if ($urandom_range(1)) begin
-        longint t = re;
+        cfi_wide_t t = re;
         re = im;
         im = t;
       end
@@ -392,12 +405,12 @@ module tb_estimator;
     // inputs with R0 below |R1| have defined codes too, so check them with the unit's input assertion off
     $assertoff(0, dut);
     for (int i = 0; i < 2000; i++) begin
-      int width = 1 + $urandom_range(SumW - 2);
-      longint re = random_long() & ((longint'(1) <<< width) - 1);
-      longint im = random_long() & ((longint'(1) <<< width) - 1);
+      automatic int width = 1 + $urandom_range(SumW - 2);
+      automatic cfi_wide_t re = random_wide() & mask_of(width);
+      automatic cfi_wide_t im = random_wide() & mask_of(width);
       if ($urandom_range(1)) re = -re;
       if ($urandom_range(1)) im = -im;
-      add(i % 4 == 0 ? 0 : random_long() & ((longint'(1) <<< width) - 1), re, im, 1 + $urandom_range(44));
+      add(i % 4 == 0 ? 0 : random_wide() & mask_of(width), re, im, 1 + $urandom_range(44));
     end
     drive_all();
     while (expected.size() != 0) @(posedge clk_i);
