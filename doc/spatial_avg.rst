@@ -268,7 +268,7 @@ Timing
 
 Every add over 37 bits is split with a registered carry. The longest paths are the 16:1 delay-line select
 behind the step count into the leaving-tap register, the queue head select into the line-buffer address and
-write-data registers, and the carry-save stage with the 30-bit low add behind the registered read data.
+write-data registers, and the carry-save stage with the 36-bit low add behind the registered read data.
 
 Assertions
 ----------
