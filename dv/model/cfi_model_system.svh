@@ -64,6 +64,7 @@ class cfi_system_model;
     sample_q = new[GroupMax];
     verbose = 0;
     reset();
+    if (cfi_model_selftest::run() != 0) violation("numeric self-test failed");
   endfunction
 
   // everything but the coefficient store
