@@ -2,7 +2,7 @@ class cfi_est_model;
 
   localparam int InW = cfi_pkg::SumW;
   localparam int MantW = 16;
-  // 16 * log2 of the sum unit less the code offset of 160, in units of 2^-8 code
+  // the code offset of 160 less 16 codes per octave of the sum unit, in units of 2^-8 code
   localparam int PowerOffset = 256 * (160 - 16 * int'(cfi_pkg::AcfFrac));
 
   int recip_table[129];
