@@ -78,8 +78,7 @@ module tb_clutter;
   // case file
   int ensemble, order, gates, beams, groups, axial, lateral;
   cfi_basis_t basis;
-  int samples_i[$];
-  int samples_q[$];
+  logic [31:0] samples[$];
   real expected_phase[int][int];
   real expected_power[int][int];
 
@@ -88,6 +87,7 @@ module tb_clutter;
     string line;
     string word;
     int coef_count = 0;
+    int expected_count = 0;
     bit in_samples = 0;
     bit in_expected = 0;
     fd = $fopen(path, "r");
@@ -121,13 +121,12 @@ module tb_clutter;
       end else if (word == "end") begin
         break;
       end else if (in_samples) begin
-        int i, q;
-        if ($sscanf(line, "%d %d", i, q) != 2) begin
+        logic [31:0] tdata;
+        if ($sscanf(line, "%h", tdata) != 1) begin
           $error("bad sample line: %s", line);
           return 0;
         end
-        samples_i.push_back(i);
-        samples_q.push_back(q);
+        samples.push_back(tdata);
       end else if (in_expected) begin
         int l, g;
         real phase, power;
@@ -137,11 +136,12 @@ module tb_clutter;
         end
         expected_phase[l][g] = phase;
         expected_power[l][g] = power;
+        expected_count++;
       end
     end
     $fclose(fd);
-    if (coef_count != (order + 1) * ensemble || samples_i.size() != ensemble * gates * beams * groups
-        || expected_phase.size() != groups * beams) begin
+    if (coef_count != (order + 1) * ensemble || samples.size() != ensemble * gates * beams * groups
+        || expected_phase.size() != groups * beams || expected_count != groups * beams * gates) begin
       $error("case file %s is incomplete", path);
       return 0;
     end
@@ -198,7 +198,7 @@ module tb_clutter;
       for (int index = 0; index < group_size; index++) begin
         cfi_beat_t beat;
         automatic int sample = group_index * group_size + index;
-        beat.tdata = {16'(samples_q[sample]), 16'(samples_i[sample])};
+        beat.tdata = samples[sample];
         beat.tuser[1] = (index == 0);
         beat.tuser[0] = (index % (gates * beams) == 0);
         group.beats.push_back(beat);
@@ -241,7 +241,7 @@ module tb_clutter;
         if (phase_error <= PhaseLimit && power_error <= PowerLimitDb) begin
           hits++;
         end else begin
-          $display("miss: line %0d gate %0d phase %0d expected %.3f (%.3f LSB) power code %0d expected %.3f LSB^2 (%.3f dB)",
+          $display("miss: line %0d gate %0d phase %0d expected %.3f (%.3f LSB) power code %0d expected %.4e LSB^2 (%.3f dB)",
                    l, g, phase, expected_phase[l][g], phase_error, power, expected_power[l][g], power_error);
         end
       end
