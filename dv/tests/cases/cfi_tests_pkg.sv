@@ -17,6 +17,7 @@ package cfi_tests_pkg;
   `include "cfi_test_reset.svh"
   `include "cfi_test_random.svh"
   `include "cfi_test_writer.svh"
+  `include "cfi_test_wide.svh"
 
   function automatic cfi_test_base create(string name);
     cfi_test_smoke smoke;
@@ -36,7 +37,12 @@ package cfi_tests_pkg;
     cfi_test_reset reset;
     cfi_test_random random;
     cfi_test_writer writer;
+    cfi_test_wide wide;
     case (name)
+      "wide": begin
+        wide = new();
+        return wide;
+      end
       "smoke": begin
         smoke = new();
         return smoke;
