@@ -6,7 +6,7 @@ include tools/tools.mk
 RTL_F := rtl/cfi.f
 TOP := cfi_top
 
-.PHONY: ci lint test elab tables synth atan-bound formal clean mutants
+.PHONY: ci lint test elab tables cases precision-study synth atan-bound formal clean mutants
 
 ci: lint elab formal coverage mutants test
 
@@ -17,7 +17,7 @@ lint:
 	slang --top $(TOP) -f $(RTL_F) -f dv/macros.f --lint-only
 
 test:
-	$(RUN_TESTS) dv/tests.list $(TESTS)
+	$(RUN_TESTS) dv/tests.list '$(TESTS)'
 
 elab:
 	$(ELAB)
@@ -32,6 +32,12 @@ synth:
 	head -3 build/synth/timing.rpt
 	cat build/synth/units.rpt
 	grep -c '^Endpoint' build/synth/timing.rpt || true
+
+cases:
+	python3 dv/numpy/clutter_cases.py
+
+precision-study:
+	python3 dv/numpy/precision_study.py
 
 atan-bound:
 	python3 dv/numpy/atan_bound.py
