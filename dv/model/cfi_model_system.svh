@@ -12,6 +12,8 @@ class cfi_system_model;
   logic [IrqW-1:0] irq_enable;
   longint unsigned counters[NumCounters];
   int counter_slack[NumCounters];
+  int counter_below[NumCounters];
+  longint counter_clear_cycle[NumCounters];
   logic [IrqW-1:0] irq_open;
   int coef_image[CoefPages][BasisMax][EnsMax];
 
@@ -26,7 +28,21 @@ class cfi_system_model;
   int sample_q[];
   cfi_model_frame frame;
   int frames_opened;
+  longint slot_end_cycle[];
+  longint drop_cycle;
+
+  // page use: last edge on which a captured group certainly holds the page, and the records expected up to
+  // the end of the last frame naming it (-1 while that frame is open)
   bit page_touched[CoefPages];
+  longint page_hold_until[CoefPages];
+  longint page_frame_end[CoefPages];
+  bit page_frame_tail_good[CoefPages];
+  longint records_observed;
+  int coef_decided;
+  int coef_undecided;
+  longint page_undecided_cycles[CoefPages];
+  longint page_undecided_run[CoefPages];
+  longint page_undecided_longest[CoefPages];
 
   // clock edge of the current events, and the edge on which the legal flag still shows the old shadows
   longint cycle;
@@ -53,6 +69,9 @@ class cfi_system_model;
   longint bursts_made;
   longint frame_records_end[$];
   longint frame_bursts_end[$];
+  int frame_flash[$];
+  bit frame_aborted[$];
+  int frames_settled;
   bit verbose;
 
   function new(int addr_width);
@@ -80,7 +99,10 @@ class cfi_system_model;
     irq_enable = '0;
     foreach (counters[i]) counters[i] = 0;
     foreach (counter_slack[i]) counter_slack[i] = 0;
+    foreach (counter_below[i]) counter_below[i] = 0;
+    foreach (counter_clear_cycle[i]) counter_clear_cycle[i] = -1;
     irq_open = '0;
+    drop_cycle = -100;
     frame_open = 0;
     slot = 0;
     in_group = 0;
@@ -93,12 +115,22 @@ class cfi_system_model;
     bursts_made = 0;
     frame_records_end.delete();
     frame_bursts_end.delete();
+    frame_flash.delete();
+    frame_aborted.delete();
+    frames_settled = 0;
+    records_observed = 0;
     drained = 1;
-    foreach (page_touched[p]) page_touched[p] = 0;
+    foreach (page_touched[p]) begin
+      page_touched[p] = 0;
+      page_hold_until[p] = -100;
+      page_frame_end[p] = -1;
+      page_frame_tail_good[p] = 0;
+    end
   endfunction
 
   function void set_drained();
     drained = 1;
+    frames_settled = frame_records_end.size();
     foreach (page_touched[p]) page_touched[p] = 0;
   endfunction
 
@@ -159,7 +191,10 @@ class cfi_system_model;
       note(EventCommitBoundary, 0, zero_gap);
     end
     frame = new(active, frames_opened);
+    slot_end_cycle = new[int'(active.groups)];
+    foreach (slot_end_cycle[i]) slot_end_cycle[i] = cycle;
     page_touched[active.page] = 1;
+    page_frame_end[active.page] = -1;
     frames_opened++;
     frame_open = 1;
     slot = 0;
@@ -171,6 +206,8 @@ class cfi_system_model;
     int flash_lines;
     int first;
     int first_burst;
+    int beams;
+    bit tail_good;
     frame.aborted = aborted;
     first = records.size();
     first_burst = bursts.size();
@@ -179,8 +216,23 @@ class cfi_system_model;
     bursts_made += bursts.size() - first_burst;
     frame_records_end.push_back(records_made);
     frame_bursts_end.push_back(bursts_made);
+    frame_flash.push_back(flash_lines);
+    frame_aborted.push_back(aborted);
     if (keep_history) for (int i = first; i < records.size(); i++) history.push_back(records[i]);
     repeat (flash_lines) count(CountFlash);
+
+    // a flash line of a group that ended before the last FLASH_LINES clear may have been counted before it
+    beams = int'(frame.cfg.beams);
+    for (int i = first; i < records.size(); i++)
+      if (records[i].gate == 0 && records[i].data[31] &&
+          slot_end_cycle[records[i].line / beams] < counter_clear_cycle[CountFlash])
+        counter_below[CountFlash]++;
+
+    // the last group of the frame left the filter once the frame's last record is written, if it has one
+    tail_good = !aborted && records.size() > first &&
+        records[records.size() - 1].line / beams == int'(frame.cfg.groups) - 1;
+    page_frame_end[frame.cfg.page] = records_made;
+    page_frame_tail_good[frame.cfg.page] = tail_good;
     count(CountFrames);
     raise(IrqDone);
     if (aborted) begin
@@ -195,6 +247,7 @@ class cfi_system_model;
   endfunction
 
   function void end_slot();
+    slot_end_cycle[slot] = cycle;
     slot++;
     if (slot == int'(frame.cfg.groups)) close_frame(0);
   endfunction
@@ -218,6 +271,8 @@ class cfi_system_model;
   function void drop_group();
     count(CountDropped);
     raise(IrqDropped);
+    drop_cycle = cycle;
+    hold_page(cycle);
     in_group = 0;
     if (verbose) $display("model: group in slot %0d dropped at beat %0d", slot, position);
     end_slot();
@@ -259,6 +314,7 @@ class cfi_system_model;
     end
     count(CountAccepted);
     note(EventAccepted, position);
+    hold_page(cycle + group_size - 1);
     in_group = 0;
     if (verbose) $display("model: group in slot %0d of frame %0d accepted", slot, frame.index);
     end_slot();
@@ -295,9 +351,18 @@ class cfi_system_model;
     if (in_group) begin
       count(CountDropped);
       raise(IrqDropped);
+      drop_cycle = cycle;
+      hold_page(cycle);
       in_group = 0;
     end
     close_frame(1);
+  endfunction
+
+  // The corner turn hands a bank to the reader only after the group's last beat, and the reader takes one
+  // sample a cycle, so a well-formed group holds its page for at least its own length after that beat.
+  // A dropped group is only known to hold it up to the edge that drops it.
+  function void hold_page(longint last_edge);
+    if (last_edge > page_hold_until[frame.cfg.page]) page_hold_until[frame.cfg.page] = last_edge;
   endfunction
 
   // 1 in use, 0 free, -1 not decided at this level
@@ -305,8 +370,28 @@ class cfi_system_model;
     if (enable && int'(active.page) == page) return 1;
     if (enable && pending && int'(regs.cfg().page) == page) return 1;
     if (in_group && int'(frame.cfg.page) == page) return 1;
+    if (cycle <= page_hold_until[page]) return 1;
     if (drained || !page_touched[page]) return 0;
+
+    // records leave the writer in order behind the filter, so a record of a later frame, or the last
+    // record of a frame that ends in a well-formed group, shows every group of the frame out of the filter
+    if (page_frame_end[page] >= 0 && (records_observed > page_frame_end[page] ||
+        (records_observed == page_frame_end[page] && page_frame_tail_good[page]))) return 0;
     return -1;
+  endfunction
+
+  // cycles on which a page is neither certainly in use nor certainly free
+  function void track_pages();
+    for (int page = 0; page < CoefPages; page++) begin
+      if (page_in_use(page) < 0) begin
+        page_undecided_cycles[page]++;
+        page_undecided_run[page]++;
+        if (page_undecided_run[page] > page_undecided_longest[page])
+          page_undecided_longest[page] = page_undecided_run[page];
+      end else begin
+        page_undecided_run[page] = 0;
+      end
+    end
   endfunction
 
   static function bit is_counter(int offset);
@@ -350,13 +435,10 @@ class cfi_system_model;
       check_pending();
       return 0;
     end
-    // status bits are set a few cycles after their event, and DONE only when the writer is through, so a
-    // W1C under traffic leaves the bits it clears open until the next quiet read
+    // status bits are set a few cycles after their event, and DONE only when the writer is through, so the
+    // testbench leaves a bit open after a W1C under traffic while its event may still be on the way
     if (offset == RegIrqStatus) begin
-      if (strb[0]) begin
-        irq_status &= ~data[IrqW-1:0];
-        if (!drained) irq_open |= data[IrqW-1:0];
-      end
+      if (strb[0]) irq_status &= ~data[IrqW-1:0];
       return 0;
     end
     if (offset == RegIrqEnable) begin
@@ -370,13 +452,14 @@ class cfi_system_model;
       return 0;
     end
     // the specification gives no latency from a port event to its counter, so a clear under traffic
-    // leaves an input-side count open by a few events, and an output-side count (frames, flash lines,
-    // AXI errors, counted here when a frame closes at the input) open until the next quiet read
+    // leaves an input-side count open by a few events; the testbench bounds the output-side counts
     if (is_counter(offset)) begin
       int index;
       index = (offset - RegGroupsAccepted) / 4;
       counters[index] = 0;
-      if (!drained) counter_slack[index] = index >= CountFrames ? -1 : 4;
+      counter_below[index] = 0;
+      counter_slack[index] = !drained && index < CountFrames ? 4 : 0;
+      counter_clear_cycle[index] = cycle;
       return 0;
     end
     if (offset == RegId || offset == RegStatus) return 0;
@@ -384,6 +467,8 @@ class cfi_system_model;
       int in_use;
       bit refused;
       in_use = page_in_use(page);
+      if (in_use < 0) coef_undecided++;
+      else coef_decided++;
       refused = in_use < 0 ? observed_slverr : in_use[0];
       if (refused) begin
         raise(IrqCoef);

@@ -1,5 +1,8 @@
 class cfi_env;
 
+  // the specification calls the latency from a port event to its counter or status bit a few cycles
+  localparam int EventLag = 32;
+
   virtual cfi_clock_if clock_vif;
   virtual cfi_axis_if axis_vif;
   virtual cfi_apb_if apb_vif;
@@ -94,22 +97,36 @@ class cfi_env;
     logic [31:0] mask;
     bit expected_slverr;
     int index;
+
+    // a bit cleared under traffic with its event still possibly on the way may read 1, once
+    if ((addr & ~3) == RegIrqStatus && model.drained && model.irq_open != 0) begin
+      $display("IRQ_STATUS read %02h, model %02h, bits %02h open after a W1C under traffic", data[IrqW-1:0],
+               model.irq_status, model.irq_open);
+      if (!$isunknown(data[IrqW-1:0])) model.irq_status |= data[IrqW-1:0] & model.irq_open;
+      model.irq_open = '0;
+    end
     expected = model.read_expect(addr, mask, expected_slverr);
     reads_checked++;
+
+    // the first quiet read after a clear under traffic must lie in the window of that clear
     index = ((addr & ~3) - RegGroupsAccepted) / 4;
-    if (cfi_system_model::is_counter(addr & ~3) && mask != 0 && (model.counter_slack[index] < 0 ||
-        (model.counter_slack[index] > 0 && data >= expected && data <= expected + model.counter_slack[index])))
-        begin
-      $display("counter %03h read %0d, model %0d, taken after a clear under traffic", addr, data, expected);
-      model.counters[index] = data;
+    if (cfi_system_model::is_counter(addr & ~3) && mask != 0 &&
+        (model.counter_slack[index] > 0 || model.counter_below[index] > 0)) begin
+      longint low;
+      longint high;
+      low = longint'(model.counters[index]) - model.counter_below[index];
+      high = longint'(model.counters[index]) + model.counter_slack[index];
+      if (!$isunknown(data) && longint'(data) >= low && longint'(data) <= high) begin
+        $display("counter %03h read %0d, window %0d to %0d after a clear under traffic", addr, data, low, high);
+        model.counters[index] = data;
+        expected = data;
+      end else begin
+        error($sformatf("counter %03h read %0d, outside the window %0d to %0d after a clear under traffic",
+                        addr, data, low, high));
+        expected = data;
+      end
       model.counter_slack[index] = 0;
-      expected = data;
-    end
-    if ((addr & ~3) == RegIrqStatus && model.drained && model.irq_open != 0) begin
-      $display("IRQ_STATUS read %02h, model %02h, bits %02h taken after a W1C under traffic", data[IrqW-1:0],
-               model.irq_status, model.irq_open);
-      model.irq_status = (model.irq_status & ~model.irq_open) | (data[IrqW-1:0] & model.irq_open);
-      model.irq_open = '0;
+      model.counter_below[index] = 0;
     end
     if (((data ^ expected) & mask) != 0 || $isunknown(data & mask))
       error($sformatf("apb read %03h: expected %08h (mask %08h), seen %08h", addr, expected, mask, data));
@@ -146,7 +163,11 @@ class cfi_env;
       // an event on the edge of a clearing write is kept, so clears go first
       clear_first = apb_done && apb_vif.pwrite &&
           (cfi_system_model::is_counter(apb_vif.paddr & ~3) || (apb_vif.paddr & ~3) == RegIrqStatus);
-      if (clear_first) apply_write();
+      model.records_observed = scoreboard.records_observed;
+      if (clear_first) begin
+        apply_write();
+        open_window(apb_vif.paddr & ~3, apb_vif.pwdata, apb_vif.pstrb);
+      end
       if (axis_vif.tvalid === 1'b1 && axis_vif.tready === 1'b1) begin
         model.beat(axis_vif.tuser, axis_vif.tdata);
         scoreboard.compare();
@@ -154,6 +175,7 @@ class cfi_env;
       if (apb_done && apb_vif.pwrite && !clear_first) apply_write();
       if (apb_done) coverage.sample_access(apb_vif.paddr, apb_vif.pwrite, apb_vif.pslverr);
       sample_events();
+      model.track_pages();
     end
   endtask
 
@@ -197,6 +219,72 @@ class cfi_env;
       check_frames_done(done_rises, "irq_done_o rose");
     end
     done_pin_before = apb_vif.irq_done === 1'b1;
+  endfunction
+
+  // Frames closed at the input whose done may still be on the way at this edge. A frame is done within
+  // EventLag cycles of its last B response, and frames are done in order, so a frame without bursts is
+  // done once a later frame with bursts is.
+  function int frames_done_before(longint clear_edge);
+    int closed;
+    closed = model.frame_bursts_end.size();
+    for (int frame = closed - 1; frame >= model.frames_settled; frame--) begin
+      longint first;
+      longint last;
+      first = frame > 0 ? model.frame_bursts_end[frame-1] : 0;
+      last = model.frame_bursts_end[frame];
+      if (last > first && memory.b_cycles.size() >= last && memory.b_cycles[last-1] < clear_edge - EventLag)
+        return frame + 1;
+    end
+    return model.frames_settled;
+  endfunction
+
+  function int error_responses(longint from, longint to);
+    int count;
+    count = 0;
+    foreach (memory.error_cycles[i]) if (memory.error_cycles[i] >= from && memory.error_cycles[i] < to) count++;
+    return count;
+  endfunction
+
+  // Window of a counter clear or W1C under traffic. Events at or after the clearing edge count after it,
+  // and events that the design may still be reporting (counted by the model before the edge) may or may
+  // not. Output-side counters are windowed here, input-side ones by the model.
+  function void open_window(int offset, logic [31:0] data, logic [3:0] strb);
+    int settled;
+    int closed;
+    int flash;
+    bit aborted;
+    int late_errors;
+    if (model.drained) return;
+    settled = frames_done_before(cycle);
+    closed = model.frame_bursts_end.size();
+    flash = 0;
+    aborted = 0;
+    for (int frame = settled; frame < closed; frame++) begin
+      flash += model.frame_flash[frame];
+      aborted |= model.frame_aborted[frame];
+    end
+
+    // a B response already sampled on this edge counts after the clear
+    late_errors = error_responses(cycle, cycle + 1);
+    if (offset == RegFramesDone) model.counter_slack[CountFrames] = closed - settled;
+    if (offset == RegFlashLines) model.counter_slack[CountFlash] = flash;
+    if (offset == RegAxiErrors) begin
+      model.counters[CountAxi] = late_errors;
+      model.counter_slack[CountAxi] = error_responses(cycle - EventLag, cycle);
+    end
+    if (offset == RegIrqStatus && strb[0]) begin
+      logic [IrqW-1:0] pending;
+      pending = '0;
+      pending[IrqDone] = closed > settled;
+      pending[IrqAborted] = aborted;
+      pending[IrqDropped] = model.drop_cycle >= cycle - EventLag;
+      pending[IrqAxi] = error_responses(cycle - EventLag, cycle) > 0;
+      if (late_errors > 0) model.irq_status[IrqAxi] = 1'b1;
+      model.irq_open |= data[IrqW-1:0] & pending & ~model.irq_status;
+    end
+    if (cfi_system_model::is_counter(offset) || offset == RegIrqStatus)
+      $display("clear of %03h under traffic at cycle %0d: %0d frames may still report, status bits %02h open",
+               offset, cycle, closed - settled, model.irq_open);
   endfunction
 
   function void sample_events();
@@ -388,6 +476,11 @@ class cfi_env;
     $display("counters: accepted %0d dropped %0d discarded %0d frames %0d flash %0d axi %0d",
              model.counters[CountAccepted], model.counters[CountDropped], model.counters[CountDiscarded],
              model.counters[CountFrames], model.counters[CountFlash], model.counters[CountAxi]);
+    $display("coefficient writes: %0d decided by the model, %0d undecided", model.coef_decided,
+             model.coef_undecided);
+    for (int page = 0; page < CoefPages; page++)
+      $display("page %0d: undecided on %0d cycles, longest stretch %0d cycles", page,
+               model.page_undecided_cycles[page], model.page_undecided_longest[page]);
     $display("frame done: %0d rises of irq_done_o checked, %0d B responses since reset", done_rises,
              memory.b_cycles.size());
   endfunction

@@ -44,6 +44,7 @@ class cfi_axi_memory;
   int cycles_out_of_reset;
   longint bursts_done;
   longint b_cycles[$];
+  longint error_cycles[$];
   int max_w_ahead;
   int max_w_ahead_at_limit;
   int errors_sent;
@@ -71,6 +72,7 @@ class cfi_axi_memory;
     w_queue.delete();
     b_queue.delete();
     b_cycles.delete();
+    error_cycles.delete();
     beat_in_burst = 0;
     outstanding = 0;
     b_active = 0;
@@ -231,7 +233,10 @@ class cfi_axi_memory;
       b_cycles.push_back(cycle);
       if (model != null) model.b_response(response.resp);
       if (coverage != null) coverage.sample_response(response.resp);
-      if (response.resp != RespOkay) errors_sent++;
+      if (response.resp != RespOkay) begin
+        errors_sent++;
+        error_cycles.push_back(cycle);
+      end
       b_active = 0;
     end
     match();

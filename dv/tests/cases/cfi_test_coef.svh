@@ -8,6 +8,19 @@ class cfi_test_coef extends cfi_test_base;
       error($sformatf("coefficient write to page %0d %s: PSLVERR %b, expected %b", page, label, slverr, refused));
   endtask
 
+  // the model must judge the write on its own, not take the design's PSLVERR
+  task expect_decided(int page, bit refused, string label);
+    int undecided;
+    undecided = env.model.coef_undecided;
+    expect_write(page, refused, label);
+    if (env.model.coef_undecided != undecided)
+      error($sformatf("coefficient write to page %0d %s: the model could not decide the page use", page, label));
+  endtask
+
+  task wait_accepted(longint count);
+    while (env.model.counters[CountAccepted] < count) env.wait_cycles(1);
+  endtask
+
   task wait_input_stalled(int cycles);
     int quiet;
     quiet = 0;
@@ -108,6 +121,45 @@ class cfi_test_coef extends cfi_test_base;
       env.wait_cycles(4);
       expect_write(1, 0, "once the pending commit applied with page 0");
       env.load_polynomial(1, 8, 2);
+    end
+
+    // pages certainly in use and certainly free, with ENABLE set and clear
+    env.wait_drained();
+    env.enable();
+    send_groups(cfg, 1);
+    wait_model(env.model.frames_opened, 0, 16);
+    expect_decided(0, 1, "captured by a group while enabled");
+    expect_decided(1, 0, "never captured while enabled");
+    wait_accepted(env.model.counters[CountAccepted] + 1);
+    env.disable_block();
+    expect_decided(0, 1, "read by the filter just after the group's last beat, ENABLE clear");
+    expect_decided(1, 0, "never captured, ENABLE clear");
+    env.wait_drained();
+    expect_decided(0, 0, "drained, ENABLE clear");
+    env.load_polynomial(0, 8, 2);
+
+    // page 0 is free once a record of a later frame on page 1 is written, while groups still stream
+    begin
+      logic [31:0] filter;
+      longint frame_end;
+      env.enable();
+      send_groups(cfg, 1);
+      env.read(RegFilter, filter);
+      env.write_reg(RegFilter, filter | (32'd1 << FilterPageBit));
+      env.commit();
+      send_groups(cfg, 3);
+      while (env.model.page_frame_end[0] < 0 || env.model.frame.cfg.page != 1'b1) env.wait_cycles(1);
+      frame_end = env.model.page_frame_end[0];
+      while (env.scoreboard.records_observed <= frame_end) env.wait_cycles(1);
+      if (env.stream.idle()) error("page switch case: the input went idle before the write");
+      expect_decided(0, 0, "left behind by a later frame on page 1, ENABLE set");
+      expect_decided(1, 1, "active on page 1, ENABLE set");
+      env.wait_drained();
+      env.disable_block();
+      env.write_reg(RegFilter, filter);
+      env.commit();
+      env.wait_drained();
+      env.load_polynomial(0, 8, 2);
     end
 
     expect_records(7 * 4 * 128);

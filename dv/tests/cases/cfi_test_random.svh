@@ -34,12 +34,29 @@ class cfi_test_random extends cfi_test_base;
     end
   endtask
 
+  // an output-side counter or the status bits cleared while a round's traffic runs
+  task clear_under_traffic();
+    env.wait_cycles($urandom_range(200, 4000));
+    case ($urandom_range(0, 3))
+      0: env.write_reg(RegFramesDone, 32'd0);
+      1: env.write_reg(RegFlashLines, 32'd0);
+      2: env.write_reg(RegAxiErrors, 32'd0);
+      default: env.write_reg(RegIrqStatus, 32'h3F);
+    endcase
+  endtask
+
   function cfi_cfg_t draw();
     random_cfg.max_samples = arg("max_samples", 4096);
     random_cfg.max_groups = arg("max_groups", 3);
     if (!random_cfg.randomize()) error("configuration randomize failed");
     page = 1 - page;
     random_cfg.page = page[0];
+
+    // flash settings that flag most lines in half the rounds
+    if ($urandom_range(0, 1)) begin
+      random_cfg.flash_count = $urandom_range(1, 4);
+      random_cfg.flash_power = $urandom_range(0, 300);
+    end
     return random_cfg.value();
   endfunction
 
@@ -99,6 +116,9 @@ class cfi_test_random extends cfi_test_base;
       cfi_cfg_t next;
       int mode;
       $display("random: round %0d, %s", round, cfi_cfg_string(cfg));
+      fork
+        clear_under_traffic();
+      join_none
       traffic(cfg);
       next = draw();
       mode = $urandom_range(0, 3);
