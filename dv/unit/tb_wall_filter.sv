@@ -295,14 +295,14 @@ module tb_wall_filter;
   function automatic void check_orthogonality(ensemble_check e, longint c[BasisMax], int y[$]);
     for (int k = 0; k <= e.order; k++) begin
       longint dot = 0;
-      real bound = 2.0 ** (-int'(ProjFrac) - 1);
+      real bound = (0.5 / 2.0 ** ProjFrac);
       real abs_sum = 0.0;
       real measured;
       for (int n = 0; n < e.ensemble; n++) begin
         dot += longint'(e.basis[k][n]) * y[n];
         abs_sum += absolute(real'(e.basis[k][n])) / 2.0 ** CoefFrac;
       end
-      bound += 2.0 ** (-int'(FiltFrac) - 1) * abs_sum;
+      bound += (0.5 / 2.0 ** FiltFrac) * abs_sum;
       for (int j = 0; j <= e.order; j++) begin
         longint gram = 0;
         for (int n = 0; n < e.ensemble; n++) gram += longint'(e.basis[k][n]) * e.basis[j][n];
@@ -320,12 +320,12 @@ module tb_wall_filter;
   // clutter lying in the basis span leaves only the rounding residue
   function automatic void check_clutter_residue(ensemble_check e, int y[$]);
     for (int n = 0; n < e.ensemble; n++) begin
-      real bound = 2.0 ** (-int'(FiltFrac) - 1);
+      real bound = (0.5 / 2.0 ** FiltFrac);
       real residue = absolute(real'(y[n])) / 2.0 ** FiltFrac;
       for (int k = 0; k <= e.order; k++) begin
-        bound += 2.0 ** (-int'(ProjFrac) - 1) * absolute(real'(e.basis[k][n])) / 2.0 ** CoefFrac;
+        bound += (0.5 / 2.0 ** ProjFrac) * absolute(real'(e.basis[k][n])) / 2.0 ** CoefFrac;
         // leakage of the span through the quantised basis, at most half a basis LSB per word
-        bound += 2.0 ** (-int'(CoefFrac) - 1) * (real'(e.ensemble) * 32768.0 + 2.0 ** 17.5);
+        bound += (0.5 / 2.0 ** CoefFrac) * (real'(e.ensemble) * 32768.0 + 2.0 ** 17.5);
       end
       if (residue > worst_clutter_residue) worst_clutter_residue = residue;
       if (residue > bound)
