@@ -51,9 +51,11 @@ Packing
 -------
 
 The input passes through a ``cfi_skid`` holding only the fields the writer uses. Gate g of a line goes to lane
-g mod 4 of the beat being filled, which sits in the data buffer itself. The beat is committed on lane 3 or on
-the line's last gate, and its lane mask is stored with it. The data buffer is 32 beats of 128 bits in flops,
-two full bursts, and a record is taken only while a buffer entry is free.
+g mod 4 of the beat being filled, which sits in the data buffer itself. Each record is one masked write of its
+own lane, so no beat is assembled outside the buffer. The beat is committed on lane 3 or on the line's last
+gate, and its lane mask is stored with it in a small flop array. The data buffer holds 32 beats of 128 bits,
+two full bursts, in a ``cfi_sram_1r1w``. At 4,096 bits the wrapper builds it from flops, and a larger buffer
+would map to register-file macros without a change here. A record is taken only while a buffer entry is free.
 
 Line address and burst planner
 ------------------------------
@@ -78,12 +80,22 @@ have passed it. A burst is buffered once the running count of committed beats re
 * AW: a buffered burst is loaded into the AW output register when fewer than eight bursts are issued without a
   B response. A token entry records the number of bursts issued so far as the frame's target and pushes it into
   a four-entry frame queue.
-* W: a buffered burst starts when the W output register is free, and its beats then follow at one per cycle
-  while WREADY allows. WLAST is set on the burst's last beat, and the lane mask sets WSTRB. W skips token
-  entries.
+* W: a burst starts when the W output register is free, every beat of the burst was committed at least two
+  cycles before, and its first beat waits in the prefetch queue. Its beats then follow at one per cycle while
+  WREADY allows. WLAST is set on the burst's last beat, and the lane mask sets WSTRB. W skips token entries.
+
+The buffer's read data is valid one cycle after the read, and the macro behind the wrapper does not hold it, so
+the W output register cannot load from the buffer directly. A prefetch reads committed beats in order into a
+queue of three beats, one read per cycle while the queue and the read in flight leave room, and the W output
+register loads from the head of that queue. Three entries keep one beat per cycle with a credit taken from
+registered state only. A beat read in cycle t can be loaded in cycle t+2, so the burst start condition waits
+for the commit count of the previous cycle. With every beat of the burst committed two cycles ahead, the
+prefetch stays ahead of the W channel and WVALID never drops inside a burst.
 
 Both output registers load from registered state, so every AXI output comes from a flop. The W channel may run
-ahead of the AW channel when the outstanding limit holds AW back.
+ahead of the AW channel when the outstanding limit holds AW back. The AW channel may lead by a few cycles
+because W also waits for the prefetch. A burst whose last beat is committed in cycle c starts on W in cycle
+c+2 at the earliest, or c+3 for a one-beat burst.
 
 B channel and frame done
 ------------------------
@@ -99,8 +111,8 @@ Throughput
 
 With AWREADY and WREADY high and B responses returning within a few cycles, the writer takes one record per
 cycle without a stall. A 16-beat burst is filled in 64 cycles and sent in 16, so the second half of the data
-buffer always has room. When AXI stalls, the data buffer, the burst queue and the line queue fill in turn and
-``s_ready_o`` falls, so no record is dropped or repeated.
+buffer always has room. The prefetch adds latency but no gap between beats. When AXI stalls, the data buffer,
+the burst queue and the line queue fill in turn and ``s_ready_o`` falls, so no record is dropped or repeated.
 
 Timing
 ------

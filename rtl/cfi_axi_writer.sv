@@ -47,6 +47,8 @@ module cfi_axi_writer
   localparam int unsigned IssueW = 8;
   localparam int unsigned DoneDepth = 4;
   localparam int unsigned LaneW = 2;
+  localparam int unsigned FetchDepth = 3;
+  localparam int unsigned FetchCountW = $clog2(FetchDepth + 1);
 
   typedef struct packed {
     cfi_line_mark_t mark;
@@ -102,11 +104,12 @@ module cfi_axi_writer
   );
 
   // data buffer
-  logic [RecordW-1:0] buf_data_q[BufDepth][RecordsPerBeat];
   logic [RecordsPerBeat-1:0] buf_lanes_q[BufDepth];
   logic [BufIdxW-1:0] buf_wr_q;
   logic [BufIdxW-1:0] buf_rd_q;
+  logic [BufIdxW-1:0] buf_fetch_q;
   logic [BufCountW-1:0] buf_count_q;
+  logic [BufCountW-1:0] fetch_left_q;
   logic [BeatIdxW-1:0] commit_beats_q;
   logic [LaneW-1:0] lane_q;
   logic [LaneW-1:0] lane;
@@ -157,13 +160,42 @@ module cfi_axi_writer
   assign lane_mask = RecordsPerBeat'(((RecordsPerBeat + 1)'(2) << lane) - 1'b1);
 
   always_ff @(posedge clk_i) begin
-    if (in_take && !in_beat.mark.token) begin
-      buf_data_q[buf_wr_q][lane] <= in_beat.record;
-    end
     if (commit) begin
       buf_lanes_q[buf_wr_q] <= lane_mask;
     end
   end
+
+  // each record is written into its own lane of the beat being filled
+  logic buf_write;
+  logic [AxiDataW-1:0] buf_write_data;
+  logic [AxiDataW-1:0] buf_write_mask;
+  logic [AxiDataW-1:0] buf_read_data;
+  logic fetch;
+  logic fetch_q;
+
+  assign buf_write = in_take && !in_beat.mark.token;
+  assign buf_write_data = {RecordsPerBeat{in_beat.record}};
+
+  always_comb begin
+    for (int r = 0; r < RecordsPerBeat; r++) begin
+      buf_write_mask[r*RecordW+:RecordW] = {RecordW{lane == LaneW'(r)}};
+    end
+  end
+
+  cfi_sram_1r1w #(
+      .Depth(BufDepth),
+      .Width(AxiDataW)
+  ) u_buf_ram (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .read_i      (fetch),
+      .read_addr_i (buf_fetch_q),
+      .read_data_o (buf_read_data),
+      .write_i     (buf_write),
+      .write_addr_i(buf_wr_q),
+      .write_data_i(buf_write_data),
+      .write_mask_i(buf_write_mask)
+  );
 
   // burst queue
   burst_t burst_q[BurstDepth];
@@ -261,16 +293,42 @@ module cfi_axi_writer
   logic [AxiDataW-1:0] wdata_q;
   logic [AxiStrbW-1:0] wstrb_q;
   logic w_slot_free;
+  logic [BeatIdxW-1:0] w_commit_beats_q;
+  logic [FetchCountW-1:0] fetch_count;
+  logic fetch_empty;
+  logic [AxiDataW-1:0] fetch_head;
+
+  // beat prefetch, up to three beats read ahead of the W output register
+  assign fetch = (fetch_left_q != '0)
+              && (FetchCountW'(fetch_count) + FetchCountW'(fetch_q) < FetchCountW'(FetchDepth));
+
+  // verilator lint_off PINCONNECTEMPTY
+  cfi_fifo #(
+      .Width(AxiDataW),
+      .Depth(FetchDepth)
+  ) u_fetch_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .push_i     (fetch_q),
+      .push_data_i(buf_read_data),
+      .pop_i      (w_load),
+      .pop_data_o (fetch_head),
+      .empty_o    (fetch_empty),
+      .full_o     (),
+      .count_o    (fetch_count)
+  );
+  // verilator lint_on PINCONNECTEMPTY
 
   assign w_token = burst_q[w_ptr_q[BurstIdxW-1:0]].token;
   assign w_len = burst_q[w_ptr_q[BurstIdxW-1:0]].len;
   assign w_last_beat = burst_q[w_ptr_q[BurstIdxW-1:0]].last_beat;
   assign w_pending = w_ptr_q != burst_wr_q;
-  assign w_gap = commit_beats_q - w_last_beat;
+  assign w_gap = w_commit_beats_q - w_last_beat;
   assign w_buffered = !w_gap[BeatIdxW-1];
   assign w_slot_free = !wvalid_q || m_axi_wready_i;
   assign w_skip = (w_left_q == '0) && w_pending && w_token;
-  assign w_start = (w_left_q == '0) && w_pending && !w_token && w_buffered && w_slot_free;
+  assign w_start = (w_left_q == '0) && w_pending && !w_token && w_buffered && !fetch_empty
+                && w_slot_free;
   assign w_next = (w_left_q != '0) && w_slot_free;
   assign w_load = w_start || w_next;
   assign w_last = w_start ? (w_len == '0) : (w_left_q == 4'd1);
@@ -296,8 +354,8 @@ module cfi_axi_writer
   always_ff @(posedge clk_i) begin
     if (w_load) begin
       wlast_q <= w_last;
+      wdata_q <= fetch_head;
       for (int r = 0; r < RecordsPerBeat; r++) begin
-        wdata_q[r*RecordW+:RecordW] <= buf_data_q[buf_rd_q][r];
         wstrb_q[r*4+:4] <= {4{buf_lanes_q[buf_rd_q][r]}};
       end
     end
@@ -316,8 +374,12 @@ module cfi_axi_writer
       w_ptr_q <= '0;
       buf_wr_q <= '0;
       buf_rd_q <= '0;
+      buf_fetch_q <= '0;
       buf_count_q <= '0;
+      fetch_left_q <= '0;
+      fetch_q <= 1'b0;
       commit_beats_q <= '0;
+      w_commit_beats_q <= '0;
       lane_q <= '0;
     end else begin
       if (burst_valid && burst_ready) begin
@@ -339,7 +401,13 @@ module cfi_axi_writer
       if (w_load) begin
         buf_rd_q <= buf_rd_q + 1'b1;
       end
+      if (fetch) begin
+        buf_fetch_q <= buf_fetch_q + 1'b1;
+      end
       buf_count_q <= buf_count_q + BufCountW'(commit) - BufCountW'(w_load);
+      fetch_left_q <= fetch_left_q + BufCountW'(commit) - BufCountW'(fetch);
+      fetch_q <= fetch;
+      w_commit_beats_q <= commit_beats_q;
     end
   end
 
@@ -434,6 +502,8 @@ module cfi_axi_writer
   `CFI_ASSERT(BufNoOverflow, commit |-> buf_count_q < BufCountW'(BufDepth) || w_load)
   `CFI_ASSERT(BufNoUnderflow, w_load |-> buf_count_q != '0)
   `CFI_ASSERT(BufBurstHeld, w_next |-> buf_count_q != '0)
+  `CFI_ASSERT(FetchBehindCommit, fetch_left_q <= buf_count_q)
+  `CFI_ASSERT(FetchBeatReady, w_load |-> !fetch_empty)
   `CFI_ASSERT(BurstQueueNoOverflow, burst_valid && burst_ready |-> !burst_full)
   `CFI_ASSERT(DoneNoOverflow, aw_token |-> !done_full)
   `CFI_ASSERT(OutstandingIssued, outstanding <= IssueW'(AxiMaxOutstanding))
