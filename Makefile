@@ -6,7 +6,7 @@ include tools/tools.mk
 RTL_F := rtl/cfi.f
 TOP := cfi_top
 
-.PHONY: ci lint test elab tables synth atan-bound formal clean mutants
+.PHONY: ci lint test elab tables synth pnr atan-bound formal clean mutants
 
 ci: lint elab formal coverage mutants test
 
@@ -32,6 +32,10 @@ synth:
 	head -3 build/synth/timing.rpt
 	cat build/synth/units.rpt
 	grep -c '^Endpoint' build/synth/timing.rpt || true
+
+# layout of each unit, or of those named by UNITS
+pnr:
+	bash tools/pnr.sh $(UNITS)
 
 atan-bound:
 	python3 dv/numpy/atan_bound.py

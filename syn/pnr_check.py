@@ -1,0 +1,111 @@
+#!/usr/bin/env python3
+
+import math
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("WC", "BC")
+
+# memory macros of each unit, from the budgets of the microarchitecture
+MACROS = {
+    "cfi_ctrl": 4,
+    "cfi_ingest": 0,
+    "cfi_corner_turn": 32,
+    "cfi_wall_filter": 0,
+    "cfi_autocorr": 0,
+    "cfi_spatial_avg": 8,
+    "cfi_estimator": 0,
+    "cfi_postproc": 2,
+    "cfi_axi_writer": 0,
+}
+
+SIGNOFF_LINE = re.compile(
+    r"^(?:slack (?P<corner>\w+) (?P<check>setup|hold) (?P<slack>\S+)"
+    r"|(?P<key>reset_paths|cells|macros|nets|open_nets|drc_violations) (?P<count>\d+)"
+    r"|area (?P<area>[\d.]+))$"
+)
+
+ROUTER_DRC_LINE = re.compile(r"^\s*(violation type:|srcs:|bbox =|congestion information:|comment:)")
+
+
+def main():
+    work = Path(sys.argv[1])
+    unit = sys.argv[2]
+    base = Path("asap7") / unit / "base"
+    reports = work / "reports" / base
+    results = work / "results" / base
+    misses = []
+
+    for name in ("6_final.v", "6_final.def", "6_final.gds"):
+        path = results / name
+        if not path.is_file() or path.stat().st_size == 0:
+            misses.append(f"missing result {path}")
+
+    figures = {}
+    slacks = {}
+    signoff = reports / "6_signoff.rpt"
+    if not signoff.is_file():
+        misses.append(f"missing report {signoff}")
+    else:
+        for line in signoff.read_text().splitlines():
+            match = SIGNOFF_LINE.match(line)
+            if not match:
+                misses.append(f"unparsed line in {signoff.name}: {line!r}")
+            elif match["corner"]:
+                slacks[(match["corner"], match["check"])] = float(match["slack"])
+            elif match["key"]:
+                figures[match["key"]] = int(match["count"])
+            else:
+                figures["area"] = float(match["area"])
+
+    for corner in CORNERS:
+        for check in ("setup", "hold"):
+            slack = slacks.get((corner, check))
+            if slack is None:
+                misses.append(f"no {check} slack at {corner}")
+            elif not math.isfinite(slack):
+                misses.append(f"no timed {check} path at {corner}")
+            elif slack < 0:
+                misses.append(f"{check} slack {slack:.1f} ps at {corner}")
+
+    for key in ("reset_paths", "cells", "macros", "area", "nets", "open_nets", "drc_violations"):
+        if key not in figures:
+            misses.append(f"no {key} in {signoff.name}")
+    if figures.get("reset_paths") == 0:
+        misses.append("reset is not timed")
+    if figures.get("open_nets", 0) > 0:
+        misses.append(f"{figures['open_nets']} nets without wires")
+    if figures.get("drc_violations", 0) > 0:
+        misses.append(f"{figures['drc_violations']} design-rule violations")
+    if unit not in MACROS:
+        misses.append(f"unknown unit {unit}")
+    elif figures.get("macros", MACROS[unit]) != MACROS[unit]:
+        misses.append(f"{figures['macros']} macros, {MACROS[unit]} expected")
+
+    router_drc = reports / "5_route_drc.rpt"
+    if not router_drc.is_file():
+        misses.append(f"missing report {router_drc}")
+    else:
+        violations = 0
+        for line in router_drc.read_text().splitlines():
+            if not line.strip():
+                continue
+            if not ROUTER_DRC_LINE.match(line):
+                misses.append(f"unparsed line in {router_drc.name}: {line!r}")
+            elif "violation type:" in line:
+                violations += 1
+        if violations:
+            misses.append(f"{violations} violations after detailed routing")
+
+    row = " ".join(f"{corner} {check} {slacks.get((corner, check), math.nan):.1f}"
+                   for corner in CORNERS for check in ("setup", "hold"))
+    print(f"{unit}: cells {figures.get('cells')} area {figures.get('area')} macros {figures.get('macros')} "
+          f"nets {figures.get('nets')} open {figures.get('open_nets')} drc {figures.get('drc_violations')} {row}")
+    for miss in misses:
+        print(f"{unit}: MISS {miss}")
+    return 1 if misses else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
