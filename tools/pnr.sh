@@ -1,0 +1,56 @@
+#!/usr/bin/env bash
+# words: units to lay out (all of the chain if none)
+set -eo pipefail
+
+units=("$@")
+if [ ${#units[@]} -eq 0 ]; then
+  units=(cfi_ctrl cfi_ingest cfi_corner_turn cfi_wall_filter cfi_autocorr cfi_spatial_avg cfi_estimator
+    cfi_postproc cfi_axi_writer)
+fi
+cores=${NUM_CORES:-4}
+root=$(pwd)
+# PNR_SOURCE names another copy of the sources, such as an export of a commit
+sources=$(realpath "${PNR_SOURCE:-$root}")
+failed=()
+
+for unit in "${units[@]}"; do
+  work=$root/build/pnr/$unit
+  results=$work/results/asap7/$unit/base
+  echo "== $unit"
+
+  # synthesis of the unit alone
+  rm -rf "$work/synth" "$work/results" "$work/logs" "$work/reports" "$work/objects"
+  mkdir -p "$work"
+  if ! (cd "$sources" && gatesyn "$root/tools/synth_unit.tcl" "$work/synth" "$unit" "$cores") > "$work/synth.log" 2>&1; then
+    tail -20 "$work/synth.log"
+    failed+=("$unit")
+    continue
+  fi
+  # a clock out of reach is relaxed for the whole unit
+  if grep -q 'FLOW-042' "$work/synth.log"; then
+    grep 'FLOW-04[02]' "$work/synth.log"
+    failed+=("$unit")
+    continue
+  fi
+
+  # layout by the stock flow on the router; the netlist goes in through the synthesis step, which is not
+  # remade from then on, and the virtual clock of the port delays follows the clock tree
+  flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" DESIGN_NAME="$unit"
+    WORK_HOME="$work" OPENROAD_EXE="$(command -v laypnr)" NUM_CORES="$cores"
+    POST_SYNTH_TCL="$root/tools/pnr_align.tcl")
+  if ! { "${flow[@]}" do-yosys &&
+    "${flow[@]}" -o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc" finish; } > "$work/flow.log" 2>&1; then
+    tail -30 "$work/flow.log"
+    failed+=("$unit")
+    continue
+  fi
+
+  if ! python3 syn/pnr_check.py "$work" "$unit"; then
+    failed+=("$unit")
+  fi
+done
+
+if [ ${#failed[@]} -gt 0 ]; then
+  echo "layout failed: ${failed[*]}"
+  exit 1
+fi
