@@ -43,6 +43,7 @@ atan-bound:
 formal:
 	mkdir -p build/formal
 	sby -f dv/formal/corner_turn.sby --prefix build/formal/corner_turn
+	sby -f dv/formal/ctrl_counters.sby --prefix build/formal/ctrl_counters
 
 .PHONY: coverage
 coverage:

@@ -134,4 +134,9 @@ write data stable through the access, no wait state) and that its responses are 
 ``commit_apply_i`` arrives only while ``commit_pending_o`` and ENABLE are high, that ``frame_aborted_i`` comes
 only with ``frame_done_i``, that every applied set and the
 active set pass the legality check, that no page count overflows or underflows, that a coefficient write
-reaches the store only for a free page, and that every counter saturates and never steps by more than one.
+reaches the store only for a free page, and that the decode uses the address of the access phase.
+
+Each counter carries five assertions, stated from the event input and the APB access to its address. A write
+to the address clears the counter, or sets it to 1 when the event comes on the same edge. An event adds exactly
+one below 0xFFFFFFFF and leaves 0xFFFFFFFF unchanged. Without a write or an event the counter holds, and a read
+of the address returns it. ``make formal`` proves them unbounded, as the verification chapter describes.

@@ -249,10 +249,43 @@ reads them from the coverage database.
    * - Register port
      - Control, shadow, counter, coefficient and unmapped regions, read and write, PSLVERR.
 
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys and fails when any task fails or ends undecided. Every property of a proof is
+also a concurrent assertion that runs in every simulation, except where it names state of the proof harness.
+
+Control counters
+~~~~~~~~~~~~~~~~
+
+The harness ``cfi_ctrl_formal`` drives every input of ``cfi_ctrl`` freely after a reset in the first cycle and
+assumes only the APB protocol (an access phase follows its setup phase with the same address and direction).
+For each of the six counters it proves the counter assertions of the control chapter: a write to the
+counter's address clears it and an event on the same edge makes it 1, an event adds exactly one below
+0xFFFFFFFF and leaves 0xFFFFFFFF unchanged, the counter holds otherwise, and a read returns it. The decode is
+also proved to use the address of the access phase.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Engine
+     - Result
+   * - prove
+     - k-induction, induction length 2
+     - Unbounded proof. The induction step starts from any state, so it covers a counter at 0xFFFFFFFF.
+   * - cover
+     - BMC cover, 4 steps, from a free start without reset
+     - Reaches, for every counter, an event at 0xFFFFFFFF without a write, and an event at 0xFFFFFFFF with a
+       clearing write on the same edge, so neither case is proved vacuously.
+
 Not covered
 -----------
 
 * Counter saturation at 0xFFFFFFFF cannot be reached from the ports in a simulation of useful length, and the
-  testbench does not force internal state, so saturation is not tested.
-* The same-edge rule for a counter or status event and its clearing write is checked only as consistency
-  between DROPPED and GROUPS_DROPPED, because the latency from the port to the event is not specified.
+  testbench does not force internal state, so saturation is not tested in simulation. It is proved formally
+  (see Formal proofs).
+* The same-edge rule for a counter or status event and its clearing write is checked in simulation only as
+  consistency between DROPPED and GROUPS_DROPPED, because the latency from the port to the event is not
+  specified. For the counters it is proved formally at the control unit's ports. The same-edge rule of the
+  status bits is not proved.

@@ -407,8 +407,6 @@ module cfi_ctrl
     end
 
     `CFI_ASSERT_KNOWN(CounterEventKnown, counter_event[c])
-    `CFI_ASSERT(CounterSaturates, count == '1 && !counter_clear[c] |-> count_d == '1)
-    `CFI_ASSERT(CounterSteps, !counter_clear[c] |-> count_d - count <= CounterW'(1))
   end
 
   // apb response
@@ -445,5 +443,103 @@ module cfi_ctrl
   `CFI_ASSERT(PageReleaseKnown, page_release_i |-> !$isunknown(page_release_page_i))
   `CFI_ASSERT(CoefWriteOnlyFreePage, coef_write |-> !page_in_use[coef_page])
   `CFI_ASSERT(AbortedWithDone, frame_aborted_i |-> frame_done_i)
+  `CFI_ASSERT(ApbDecodeAddress, access |-> word_q == paddr_i[ApbAddrW-1:2])
+
+  // counters against the register table, from the port events and the access address
+`ifndef SYNTHESIS
+  `define CFI_CTRL_CHECKS
+`elsif FORMAL
+  `define CFI_CTRL_CHECKS
+`endif
+
+`ifdef CFI_CTRL_CHECKS
+  localparam logic [ApbAddrW-1:0] CounterReg[NumCounters] = '{
+      RegGroupsAccepted,
+      RegGroupsDropped,
+      RegBeatsDiscarded,
+      RegFramesDone,
+      RegFlashLines,
+      RegAxiErrors
+  };
+
+  logic [NumCounters-1:0] port_event;
+  logic [NumCounters-1:0] port_clear;
+  logic [NumCounters-1:0] port_read;
+
+  assign port_event = {
+    axi_error_i, flash_line_i, frame_done_i, beat_discarded_i, group_dropped_i, group_accepted_i
+  };
+
+  for (genvar c = 0; c < NumCounters; c++) begin : gen_counter_check
+    logic addressed;
+    logic [CounterW-1:0] value;
+
+    assign addressed = psel_i && penable_i && pready_o
+                       && (paddr_i[ApbAddrW-1:2] == CounterReg[c][ApbAddrW-1:2]);
+    assign port_clear[c] = addressed && pwrite_i;
+    assign port_read[c] = addressed && !pwrite_i;
+    assign value = counter_q[c];
+
+    `CFI_ASSERT(CounterCleared, port_clear[c] |=> value == CounterW'($past(port_event[c])))
+    `CFI_ASSERT(CounterCounts,
+                !port_clear[c] && port_event[c] && (value != '1) |=> value == $past(value) + 1'b1)
+    `CFI_ASSERT(CounterSaturates, !port_clear[c] && (value == '1) |=> value == '1)
+    `CFI_ASSERT(CounterHolds, !port_clear[c] && !port_event[c] |=> $stable(value))
+    `CFI_ASSERT(CounterReadBack, port_read[c] |-> prdata_o == value)
+
+`ifdef FORMAL
+    // the same properties in the one-expression form that the proof flow reads
+    logic past_valid_q;
+    logic past_clear_q;
+    logic past_event_q;
+    logic [CounterW-1:0] past_value_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        past_valid_q <= 1'b0;
+        past_clear_q <= 1'b0;
+        past_event_q <= 1'b0;
+        past_value_q <= '0;
+      end else begin
+        past_valid_q <= 1'b1;
+        past_clear_q <= port_clear[c];
+        past_event_q <= port_event[c];
+        past_value_q <= value;
+      end
+    end
+
+    FormalCounterCleared :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     (!past_valid_q || !past_clear_q || (value == CounterW'(past_event_q))));
+    FormalCounterCounts :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     (!past_valid_q || past_clear_q || !past_event_q || (past_value_q == '1)
+                      || (value == past_value_q + 1'b1)));
+    FormalCounterSaturates :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     (!past_valid_q || past_clear_q || (past_value_q != '1) || (value == '1)));
+    FormalCounterHolds :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     (!past_valid_q || past_clear_q || past_event_q || (value == past_value_q)));
+    FormalCounterReadBack :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) (!port_read[c] || (prdata_o == value)));
+
+    // saturation and a clear meeting an event are reached from a free start
+    FormalCounterSaturateSeen :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+                    ((value == '1) && port_event[c] && !port_clear[c]));
+    FormalCounterClearSeen :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+                    ((value == '1) && port_event[c] && port_clear[c]));
+`endif
+  end
+`endif
+
+`ifdef FORMAL
+  FormalApbDecodeAddress :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!access || (word_q == paddr_i[ApbAddrW-1:2])));
+`endif
+
+  `undef CFI_CTRL_CHECKS
 
 endmodule
