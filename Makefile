@@ -37,6 +37,24 @@ synth:
 pnr:
 	bash tools/pnr.sh $(UNITS)
 
+# routed netlist of each unit against its RTL, then the block's netlist in the simulator
+NETCHECK_UNITS = $(or $(UNITS),cfi_ctrl cfi_ingest cfi_corner_turn cfi_wall_filter cfi_autocorr \
+  cfi_spatial_avg cfi_estimator cfi_postproc cfi_axi_writer)
+
+.PHONY: equiv gate netcheck
+equiv:
+	status=0; \
+	for unit in $(NETCHECK_UNITS); do \
+	  bash tools/equiv.sh $$unit build/pnr/$$unit/results/asap7/$$unit/base/6_final.v \
+	    build/pnr/$$unit/synth/stages || status=1; \
+	done; \
+	exit $$status
+
+gate:
+	bash tools/gate_sim.sh
+
+netcheck: equiv gate
+
 atan-bound:
 	python3 dv/numpy/atan_bound.py
 
