@@ -255,6 +255,39 @@ Formal proofs
 ``make formal`` runs SymbiYosys and fails when any task fails or ends undecided. Every property of a proof is
 also a concurrent assertion that runs in every simulation, except where it names state of the proof harness.
 
+Corner turn
+~~~~~~~~~~~
+
+The harness ``cfi_ct_formal`` joins the ingest and the corner turn with ``BankDepth`` set to 8, under the
+inputs, shapes and sample tags that the corner-turn chapter describes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Engine
+     - Result
+   * - prove
+     - PDR
+     - Unbounded proof of bank ownership, release with a well-formed descriptor, read order, queue room, the
+       bound of six beats in flight and the invariants that close the induction (19 assertions).
+   * - data
+     - k-induction, induction length 4
+     - Unbounded proof that every sample of the k-th group read carries tag k, and that at most four
+       well-formed groups are released and not yet read. The assertions of the prove task are assumed.
+
+The induction of the data task is closed by 63 further assertions: the pointers of the descriptor and output queues, the banks and firing lengths of the
+queued descriptors, the reader's address walk and strides, the ingest's position and its firing-length
+pipeline, the first beats in flight, and the tag held by every bank word, port register, pipeline stage and
+output queue entry. A group's first beat is followed by at least three more, so at most two groups begin among
+the six beats in flight. The assertions on corner-turn and ingest state alone are also concurrent assertions of
+those modules (``CtOutPointers``, ``CtQueuePointers``, ``CtQueueBanks``, ``CtQueueLengths``, ``CtReadSeq``,
+``CtReaderStrides``, ``CtReaderWalk``, ``CtFlightBound``, ``CtFlightFirsts``, ``CtFlightActive``,
+``CtFlightIdle``, ``IngestFrameLimits``, ``IngestFillLimit``, ``IngestReleaseFull`` and the ingest's range and
+address checks). Those that name harness state (the tags, the offered shapes, the size each bank was released
+with and the age of the ingest's frame configuration) exist only in the harness. In simulation the scoreboard
+checks the data that they describe.
+
 Control counters
 ~~~~~~~~~~~~~~~~
 

@@ -403,6 +403,9 @@ module cfi_corner_turn
   `CFI_ASSERT(
       CtCreditCount,
       credit_q == CreditW'(out_count) + CreditW'(pipe_valid_q[0]) + CreditW'(pipe_valid_q[1]) + CreditW'(pipe_valid_q[2]))
+  `CFI_ASSERT(
+      CtFlightBound,
+      32'(out_count) + 32'(pipe_valid_q[0]) + 32'(pipe_valid_q[1]) + 32'(pipe_valid_q[2]) <= OutDepth)
   `CFI_ASSERT(CtOutRoom, pipe_valid_q[2] |-> !out_full || out_pop)
   `CFI_ASSERT(CtCtxRoom, ctx_push |-> !ctx_full)
   `CFI_ASSERT(CtCtxPresent, m_valid_o && head_has_ctx |-> !ctx_empty)
@@ -455,6 +458,89 @@ module cfi_corner_turn
 `ifdef CFI_CT_CHECKS
   logic [SeqW-1:0] readable_count;
   assign readable_count = SeqW'(readable_q[0]) + SeqW'(readable_q[1]);
+
+  // well-formed entries alternate banks from the next one to be read, each one released
+  logic queue_banks_ok;
+  logic queue_lengths_ok;
+  logic [SeqW-1:0] queue_goods;
+  logic [QueueCountW-1:0] queue_offset;
+  queue_entry_t queue_entry;
+
+  always_comb begin
+    queue_banks_ok = 1'b1;
+    queue_lengths_ok = 1'b1;
+    queue_goods = '0;
+    for (int i = 0; i < QueueDepth; i++) begin
+      queue_offset = QueueCountW'(i);
+      queue_entry  = u_queue.entry_q[2'(u_queue.rd_ptr_q+2'(i))];
+      if ((queue_offset < queue_count) && !queue_entry.ctx.dropped) begin
+        if (!readable_q[queue_entry.bank] || (queue_entry.bank != (started_q[0] ^ queue_goods[0]))
+            || (active_q && (read_bank_q == queue_entry.bank))) begin
+          queue_banks_ok = 1'b0;
+        end
+        if (32'(queue_entry.firing_len)
+            != 32'(queue_entry.ctx.cfg.gates) * 32'(queue_entry.ctx.cfg.beams)) begin
+          queue_lengths_ok = 1'b0;
+        end
+        queue_goods = queue_goods + 1'b1;
+      end
+    end
+  end
+
+  // beats in flight oldest first, the output queue then the read pipeline
+  localparam int unsigned Flight = OutDepth + 3;
+  localparam int unsigned FlightCountW = 4;
+
+  logic [Flight-1:0] flight_valid;
+  logic [Flight-1:0] flight_first;
+  logic [FlightCountW-1:0] flight_after;
+  logic [FlightCountW-1:0] flight_between;
+  logic [FlightCountW-1:0] flight_firsts;
+  logic [FlightCountW-1:0] flight_beats;
+  logic [31:0] reader_issued;
+  cfi_sample_mark_t flight_mark;
+
+  // the first beat of a group, with last markers ignored
+  localparam cfi_sample_mark_t FirstMarks = '{
+      first_line: 1'b1,
+      first_gate: 1'b1,
+      first_sample: 1'b1,
+      default: 1'b0
+  };
+
+  always_comb begin
+    for (int i = 0; i < OutDepth; i++) begin
+      flight_mark =
+          u_out.entry_q[(32'(u_out.rd_ptr_q)+i)%OutDepth][SampleBits+:$bits(cfi_sample_mark_t)];
+      flight_valid[i] = (32'(i) < 32'(out_count)) && !flight_mark.token;
+      flight_first[i] = ((flight_mark & FirstMarks) == FirstMarks);
+    end
+    for (int j = 0; j < 3; j++) begin
+      flight_valid[OutDepth+j] = pipe_valid_q[2-j] && !pipe_mark_q[2-j].token;
+      flight_first[OutDepth+j] = pipe_mark_q[2-j].first_line && pipe_mark_q[2-j].first_gate
+                                 && pipe_mark_q[2-j].first_sample;
+    end
+    flight_after   = '0;
+    flight_between = '0;
+    flight_firsts  = '0;
+    flight_beats   = '0;
+    for (int k = 0; k < Flight; k++) begin
+      if (flight_valid[k]) begin
+        flight_beats = flight_beats + 1'b1;
+        if (flight_first[k]) begin
+          if (flight_firsts == FlightCountW'(1)) begin
+            flight_between = flight_after;
+          end
+          flight_firsts = flight_firsts + 1'b1;
+          flight_after  = '0;
+        end else begin
+          flight_after = flight_after + 1'b1;
+        end
+      end
+    end
+    reader_issued = (32'(beam_q) * (32'(gate_last_q) + 1) + 32'(gate_q)) * (32'(firing_last_q) + 1)
+                    + 32'(firing_q);
+  end
 `endif
 
 `ifndef SYNTHESIS
@@ -466,6 +552,30 @@ module cfi_corner_turn
   `CFI_ASSERT(CtHeadBankOrder,
               !queue_empty && !queue_head.ctx.dropped |-> queue_head.bank == started_q[0])
   `CFI_ASSERT(CtActiveOwned, active_q |-> readable_q[read_bank_q])
+
+  // invariants of the unbounded ordering proof
+  `CFI_ASSERT(
+      CtOutPointers,
+      (32'(u_out.rd_ptr_q) < OutDepth) && (32'(out_count) <= OutDepth) && (32'(u_out.wr_ptr_q) == (32'(u_out.rd_ptr_q) + 32'(out_count)) % OutDepth))
+  `CFI_ASSERT(
+      CtQueuePointers,
+      (32'(queue_count) <= QueueDepth) && (u_queue.wr_ptr_q == 2'(u_queue.rd_ptr_q + 2'(queue_count))))
+  `CFI_ASSERT(CtQueueBanks, queue_banks_ok && (queue_goods == released_q - started_q))
+  `CFI_ASSERT(CtQueueLengths, queue_lengths_ok)
+  `CFI_ASSERT(CtReadSeq, active_q |-> bank_seq_q[read_bank_q] == started_q - 1'b1)
+  `CFI_ASSERT(
+      CtReaderStrides,
+      active_q |-> (32'(firing_penult_q) + 1 == 32'(firing_last_q)) && (32'(gate_stride_q) == 32'(beam_last_q) + 1) && (32'(firing_stride_q) == (32'(gate_last_q) + 1) * (32'(beam_last_q) + 1)))
+  `CFI_ASSERT(
+      CtReaderWalk,
+      active_q |-> ((firing_q != '0) || (gate_q != '0) || (beam_q != '0)) && (firing_q <= firing_last_q) && (gate_q <= gate_last_q) && (beam_q <= beam_last_q) && (32'(beam_base_q) == 32'(beam_q)) && (32'(gate_base_q) == 32'(beam_base_q) + 32'(gate_q) * 32'(gate_stride_q)) && (32'(addr_q) == 32'(gate_base_q) + 32'(firing_q) * 32'(firing_stride_q)))
+  `CFI_ASSERT(
+      CtFlightFirsts,
+      (flight_firsts <= FlightCountW'(2)) && ((flight_firsts < FlightCountW'(2)) || (flight_between >= FlightCountW'(3))))
+  `CFI_ASSERT(
+      CtFlightActive,
+      active_q |-> (flight_firsts == '0) ? (32'(flight_beats) < reader_issued) : (32'(flight_after) + 1 == reader_issued))
+  `CFI_ASSERT(CtFlightIdle, !active_q && (flight_firsts != '0) |-> flight_after >= FlightCountW'(3))
 `endif
 
 `ifdef FORMAL
@@ -498,6 +608,10 @@ module cfi_corner_turn
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!ctx_push || !ctx_full));
 
   // invariants that close the induction
+  FormalFlightBound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (32'(out_count) + 32'(pipe_valid_q[0]) + 32'(pipe_valid_q[1]) + 32'(pipe_valid_q[2])
+                    <= OutDepth));
   FormalCreditCount :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    (credit_q == CreditW'(out_count) + CreditW'(pipe_valid_q[0])

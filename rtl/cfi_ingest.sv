@@ -374,6 +374,15 @@ module cfi_ingest
       IngestAddrInGroup,
       write_o |-> 32'(write_addr_o) < 32'(cfg_q.ensemble) * 32'(cfg_q.gates) * 32'(cfg_q.beams))
 
+  // limits follow the frame configuration and a released group has filled its samples
+  logic [31:0] group_samples;
+  assign group_samples = 32'(cfg_q.ensemble) * 32'(cfg_q.gates) * 32'(cfg_q.beams);
+  `CFI_ASSERT(
+      IngestFrameLimits,
+      (32'(firing_last_q) + 1 == 32'(cfg_q.ensemble)) && (32'(gate_last_q) + 1 == 32'(cfg_q.gates)) && (32'(beam_last_q) + 1 == 32'(cfg_q.beams)))
+  `CFI_ASSERT(IngestFillLimit, in_group_q |-> 32'(addr_q) < group_samples)
+  `CFI_ASSERT(IngestReleaseFull, write_release_q |-> addr_q == BankAddrW'(group_samples))
+
   // one page hold for every descriptor, holds lead pushes by the open group only
   logic [31:0] holds_q;
   logic [31:0] pushes_q;

@@ -3,21 +3,20 @@ prove
 data
 
 [options]
-prove: mode prove
-data: mode bmc
-data: depth 22
+mode prove
+data: depth 4
 
 [engines]
 prove: abc pdr
-data: abc bmc3
+data: smtbmc yices
 
 [script]
-prove: read_slang -DFORMAL -I . cfi_pkg.sv cfi_fifo.sv cfi_sram_1p.sv cfi_ingest.sv cfi_corner_turn.sv cfi_ct_formal.sv --top cfi_ct_formal
-data: read_slang -DFORMAL -DCFI_FORMAL_DATA -I . cfi_pkg.sv cfi_fifo.sv cfi_sram_1p.sv cfi_ingest.sv cfi_corner_turn.sv cfi_ct_formal.sv --top cfi_ct_formal
+prove: read_slang --no-implicit-memories -DFORMAL -I . cfi_pkg.sv cfi_fifo.sv cfi_sram_1p.sv cfi_ingest.sv cfi_corner_turn.sv cfi_ct_formal.sv --top cfi_ct_formal
+data: read_slang --no-implicit-memories -DFORMAL -DCFI_FORMAL_DATA -I . cfi_pkg.sv cfi_fifo.sv cfi_sram_1p.sv cfi_ingest.sv cfi_corner_turn.sv cfi_ct_formal.sv --top cfi_ct_formal
 prep -top cfi_ct_formal
-prove: select -assert-count 18 t:$check r:FLAVOR=assert %i
+prove: select -assert-count 19 t:$check r:FLAVOR=assert %i
 data: chformal -assert2assume cfi_ct_formal/u_corner_turn.* cfi_ct_formal/FormalAddrInBank
-data: select -assert-count 2 t:$check r:FLAVOR=assert %i
+data: select -assert-count 65 t:$check r:FLAVOR=assert %i
 
 [files]
 rtl/cfi_assert.svh
