@@ -209,9 +209,11 @@ module cfi_ct_formal
 
   FormalOutPointers :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   ((32'(u_corner_turn.u_out.rd_ptr_q) < OutDepth) && (32'(u_corner_turn.out_count) <= OutDepth)
+                   ((32'(u_corner_turn.u_out.rd_ptr_q) < OutDepth)
+                    && (32'(u_corner_turn.out_count) <= OutDepth)
                     && (32'(u_corner_turn.u_out.wr_ptr_q)
-                        == (32'(u_corner_turn.u_out.rd_ptr_q) + 32'(u_corner_turn.out_count)) % OutDepth)));
+                        == (32'(u_corner_turn.u_out.rd_ptr_q) + 32'(u_corner_turn.out_count))
+                           % OutDepth)));
   FormalQueuePointers :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    ((32'(u_corner_turn.queue_count) <= QueueDepth)
@@ -220,20 +222,23 @@ module cfi_ct_formal
   FormalQueueBanks :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    (u_corner_turn.queue_banks_ok
-                    && (u_corner_turn.queue_goods == u_corner_turn.released_q - u_corner_turn.started_q)));
+                    && (u_corner_turn.queue_goods
+                        == u_corner_turn.released_q - u_corner_turn.started_q)));
   FormalQueueLengths :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (u_corner_turn.queue_lengths_ok));
   FormalReadSeq :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    (!u_corner_turn.active_q
-                    || (u_corner_turn.bank_seq_q[u_corner_turn.read_bank_q] == u_corner_turn.started_q - 1'b1)));
+                    || (u_corner_turn.bank_seq_q[u_corner_turn.read_bank_q]
+                        == u_corner_turn.started_q - 1'b1)));
   FormalReaderStrides :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    (!u_corner_turn.active_q
                     || ((32'(u_corner_turn.firing_penult_q) + 1 == 32'(u_corner_turn.firing_last_q))
                         && (32'(u_corner_turn.gate_stride_q) == 32'(u_corner_turn.beam_last_q) + 1)
                         && (32'(u_corner_turn.firing_stride_q)
-                            == (32'(u_corner_turn.gate_last_q) + 1) * (32'(u_corner_turn.beam_last_q) + 1)))));
+                            == (32'(u_corner_turn.gate_last_q) + 1)
+                               * (32'(u_corner_turn.beam_last_q) + 1)))));
   FormalReaderWalk :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    (!u_corner_turn.active_q
@@ -248,11 +253,13 @@ module cfi_ct_formal
                                + 32'(u_corner_turn.gate_q) * 32'(u_corner_turn.gate_stride_q))
                         && (32'(u_corner_turn.addr_q)
                             == 32'(u_corner_turn.gate_base_q)
-                               + 32'(u_corner_turn.firing_q) * 32'(u_corner_turn.firing_stride_q)))));
+                               + 32'(u_corner_turn.firing_q)
+                                 * 32'(u_corner_turn.firing_stride_q)))));
   FormalFlightFirsts :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    ((u_corner_turn.flight_firsts <= 4'd2)
-                    && ((u_corner_turn.flight_firsts < 4'd2) || (u_corner_turn.flight_between >= 4'd3))));
+                    && ((u_corner_turn.flight_firsts < 4'd2)
+                        || (u_corner_turn.flight_between >= 4'd3))));
   FormalFlightActive :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    (!u_corner_turn.active_q
@@ -279,19 +286,23 @@ module cfi_ct_formal
       u_ingest.cfg_q
   )))));
   FormalIngestGroupInFrame :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (!u_ingest.in_group_q || u_ingest.frame_open_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (!u_ingest.in_group_q || u_ingest.frame_open_q));
   FormalIngestPosition :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    (!u_ingest.in_group_q
-                    || ((u_ingest.beam_q <= u_ingest.beam_last_q) && (u_ingest.gate_q <= u_ingest.gate_last_q)
+                    || ((u_ingest.beam_q <= u_ingest.beam_last_q)
+                        && (u_ingest.gate_q <= u_ingest.gate_last_q)
                         && (u_ingest.firing_q <= u_ingest.firing_last_q)
-                        && (u_ingest.firing_due_q == ((u_ingest.beam_q == '0) && (u_ingest.gate_q == '0)))
+                        && (u_ingest.firing_due_q
+                            == ((u_ingest.beam_q == '0) && (u_ingest.gate_q == '0)))
                         && (32'(u_ingest.addr_q)
-                            == (32'(u_ingest.firing_q) * 32'(u_ingest.cfg_q.gates) + 32'(u_ingest.gate_q))
+                            == (32'(u_ingest.firing_q) * 32'(u_ingest.cfg_q.gates)
+                                + 32'(u_ingest.gate_q))
                                * 32'(u_ingest.cfg_q.beams) + 32'(u_ingest.beam_q)))));
 
-  // harness state: the configuration offered, the size each bank was released with, and the age of the
-  // frame configuration in the ingest's firing-length pipeline
+  // harness state: the offered configuration, the size each bank was released with, and the age
+  // of the frame configuration in the ingest's firing-length pipeline
   cfi_cfg_t active_rebuilt;
   logic [SizeW-1:0] bank_size_q[2];
   logic cfg_new1_q;
@@ -334,12 +345,14 @@ module cfi_ct_formal
   FormalLengthParts :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    (!u_ingest.frame_open_q || cfg_new1_q
-                    || (32'(u_ingest.part_low_q) + 32'(u_ingest.part_mid_q) + 32'(u_ingest.part_high_q)
+                    || (32'(u_ingest.part_low_q) + 32'(u_ingest.part_mid_q)
+                        + 32'(u_ingest.part_high_q)
                         == 32'(u_ingest.cfg_q.gates) * 32'(u_ingest.cfg_q.beams))));
   FormalLength :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    (!u_ingest.frame_open_q || cfg_new1_q || cfg_new2_q
-                    || (32'(u_ingest.firing_len_q) == 32'(u_ingest.cfg_q.gates) * 32'(u_ingest.cfg_q.beams))));
+                    || (32'(u_ingest.firing_len_q)
+                        == 32'(u_ingest.cfg_q.gates) * 32'(u_ingest.cfg_q.beams))));
   FormalLengthFresh :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    ((!cfg_new1_q || (u_ingest.in_group_q && (u_ingest.addr_q == BankAddrW'(1))))
@@ -383,8 +396,8 @@ module cfi_ct_formal
   ) && ((32'(u_corner_turn.firing_last_q) + 1) * (32'(u_corner_turn.gate_last_q) + 1) *
         (32'(u_corner_turn.beam_last_q) + 1) == 32'(bank_size_q[u_corner_turn.read_bank_q])))));
 
-  // tags: a bank holds the tag of the group released into it, the writer's bank the tag of the group
-  // being written, and every read in flight the index of its group among the groups begun
+  // tags: a bank holds the tag of the group released into it, the writer's bank the tag of
+  // the group being written, and every read in flight the index of its group among those begun
   logic [TagW-1:0] bank_tag[2];
   logic [TagW-1:0] mem_tag[2][BankDepth];
   logic [TagW-1:0] stage_expected[3];
@@ -395,7 +408,8 @@ module cfi_ct_formal
   cfi_sample_mark_t out_mark;
 
   for (genvar b = 0; b < 2; b++) begin : gen_bank_tag
-    assign bank_tag[b] = u_corner_turn.readable_q[b] ? TagW'(u_corner_turn.bank_seq_q[b]) : released_q;
+    assign bank_tag[b] = u_corner_turn.readable_q[b] ? TagW'(u_corner_turn.bank_seq_q[b])
+                                                     : released_q;
     for (genvar a = 0; a < BankDepth; a++) begin : gen_word
       assign mem_tag[b][a] = TagW'(u_corner_turn.gen_bank[b].u_bank.gen_flops.mem_q[a]);
     end
@@ -432,7 +446,8 @@ module cfi_ct_formal
   end
 
   FormalTagReleased :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (TagW'(u_corner_turn.released_q) == released_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (TagW'(u_corner_turn.released_q) == released_q));
   FormalTagStarted :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    (TagW'(u_corner_turn.started_q) == read_groups_q + firsts_all));
@@ -445,19 +460,23 @@ module cfi_ct_formal
   FormalTagMacroStage :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    (!u_corner_turn.pipe_valid_q[1] || u_corner_turn.pipe_mark_q[1].token
-                    || (TagW'(u_corner_turn.bank_rdata[u_corner_turn.pipe_bank_q[1]]) == stage_expected[1])));
+                    || (TagW'(u_corner_turn.bank_rdata[u_corner_turn.pipe_bank_q[1]])
+                        == stage_expected[1])));
   FormalTagPortStage :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    (!u_corner_turn.pipe_valid_q[0] || u_corner_turn.pipe_mark_q[0].token
-                    || (mem_tag[u_corner_turn.pipe_bank_q[0]][u_corner_turn.port_addr_q[u_corner_turn.pipe_bank_q[0]]]
+                    || (mem_tag[u_corner_turn.pipe_bank_q[0]]
+                               [u_corner_turn.port_addr_q[u_corner_turn.pipe_bank_q[0]]]
                         == stage_expected[0])));
   FormalTagWrite :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    (!u_ingest.write_q || (TagW'(u_ingest.write_data_q) == released_q)));
   FormalTagPortWrite :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   ((!u_corner_turn.port_we_q[0] || (TagW'(u_corner_turn.port_wdata_q) == bank_tag[0]))
-                    && (!u_corner_turn.port_we_q[1] || (TagW'(u_corner_turn.port_wdata_q) == bank_tag[1]))));
+                   ((!u_corner_turn.port_we_q[0]
+                     || (TagW'(u_corner_turn.port_wdata_q) == bank_tag[0]))
+                    && (!u_corner_turn.port_we_q[1]
+                        || (TagW'(u_corner_turn.port_wdata_q) == bank_tag[1]))));
 
   for (genvar b = 0; b < 2; b++) begin : gen_bank_check
     for (genvar a = 0; a < BankDepth; a++) begin : gen_word_check
