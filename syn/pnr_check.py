@@ -83,6 +83,15 @@ def main():
     elif figures.get("macros", MACROS[unit]) != MACROS[unit]:
         misses.append(f"{figures['macros']} macros, {MACROS[unit]} expected")
 
+    # ports without delays, unconstrained ends, loops
+    check_setup = reports / "6_check_setup.rpt"
+    if not check_setup.is_file():
+        misses.append(f"missing report {check_setup}")
+    else:
+        for line in check_setup.read_text().splitlines():
+            if line.strip():
+                misses.append(f"{check_setup.name}: {line.strip()}")
+
     router_drc = reports / "5_route_drc.rpt"
     if not router_drc.is_file():
         misses.append(f"missing report {router_drc}")

@@ -10,6 +10,8 @@ foreach corner $::env(CORNERS) {
 foreach corner $::env(CORNERS) {
   report_checks -corner $corner -path_delay min_max -fields {fanout} > $::env(REPORTS_DIR)/6_signoff_$corner.rpt
 }
+check_setup -verbose -unconstrained_endpoints -no_input_delay -no_output_delay -multiple_clock -no_clock \
+  -loops > $::env(REPORTS_DIR)/6_check_setup.rpt
 puts $report_file [format "reset_paths %d" [llength [find_timing_paths -from [get_ports rst_ni] -path_delay min_max]]]
 
 # cells, area and macros
