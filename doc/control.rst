@@ -27,11 +27,12 @@ APB slave
 ---------
 
 The slave has no wait states. ``pready_o`` comes from a register that is cleared by reset and set on the
-first clock edge after reset ends, so it is low in reset and high in every access phase after that. An access
+first clock edge after reset ends, so it is low in reset and high in every later cycle. An access phase held
+across the end of reset therefore takes one wait state. An access
 takes effect on the clock edge that ends its access phase.
 
-Address bits 11 to 2 are registered on the edge that ends the setup phase, and the access phase decodes the
-registered word address. This keeps the port input out of the paths into the counters and the shadow set. It
+Address bits 11 to 2 are registered in every cycle in which PSEL is high and no access ends, which includes
+the setup phase and the wait state after reset, and the access phase decodes the registered word address. This keeps the port input out of the paths into the counters and the shadow set. It
 relies on ``paddr_i`` being stable from setup to access, which the APB protocol requires and an assertion
 checks. Read data and ``pslverr_o`` are not registered, so a read returns the register contents of the access
 phase. ``prdata_o`` is zero outside read access phases.
@@ -130,7 +131,7 @@ Assertions
 ----------
 
 The unit checks the APB protocol at its port (PENABLE only with PSEL, setup followed by access, address and
-write data stable through the access, no wait state) and that its responses are known. It checks that
+write data stable through the access, PREADY high from the first edge after reset) and that its responses are known. It checks that
 ``commit_apply_i`` arrives only while ``commit_pending_o`` and ENABLE are high, that ``frame_aborted_i`` comes
 only with ``frame_done_i``, that every applied set and the
 active set pass the legality check, that no page count overflows or underflows, that a coefficient write

@@ -183,7 +183,7 @@ The stream has no TLAST, TKEEP, TSTRB or TID.
    * - ``pready_o``
      - out
      - 1
-     - High in every access phase out of reset (no wait states)
+     - Low in reset, high from the first clock edge after reset (see Reset)
    * - ``pslverr_o``
      - out
      - 1
@@ -535,6 +535,9 @@ value, every transfer in flight is lost, and the coefficient store keeps its con
 interrupts are low. The AXI slave and the stream source must be reset with the block, because bursts in flight
 are abandoned.
 
+``pready_o`` rises on the first clock edge at which ``rst_ni`` is high, and no access after that edge has a
+wait state. A transfer whose setup phase fell in reset and whose master waits in the access phase across that
+edge sees one wait state, and then completes normally to its own address with its own write data and strobes.
 In the first cycle after reset ends the APB port takes an access normally. ``s_axis_tready_o`` stays low until
 ENABLE is written, so a beat offered then waits. The AXI master has nothing to send, and ``m_axi_bready_o`` is
 still low in that cycle because no burst can be outstanding.

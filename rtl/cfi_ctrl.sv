@@ -98,14 +98,16 @@ module cfi_ctrl
   assign read = access && !pwrite_i;
   assign reg_addr = {word_q, 2'b00};
 
-  // the address is taken at the end of the setup phase, so the access phase decodes from a register
+  // the access phase decodes a registered address. it is loaded in every cycle that does not end an
+  // access, so an access phase held across the end of reset, which had its setup phase in reset, still
+  // completes to its own address after its one wait state.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ready_q <= 1'b0;
       word_q  <= '0;
     end else begin
       ready_q <= 1'b1;
-      if (psel_i && !penable_i) begin
+      if (psel_i && !access) begin
         word_q <= paddr_i[ApbAddrW-1:2];
       end
     end
@@ -426,7 +428,8 @@ module cfi_ctrl
   `CFI_ASSERT(ApbStableInAccess, psel_i && !penable_i |=> $stable({paddr_i, pwrite_i}))
   `CFI_ASSERT(ApbStableWriteData, psel_i && !penable_i && pwrite_i |=> $stable({pwdata_i, pstrb_i}))
   `CFI_ASSERT(ApbAccessEnds, access |=> !penable_i)
-  `CFI_ASSERT(ApbNoWaitState, psel_i && penable_i |-> pready_o)
+  `CFI_ASSERT(ApbReadyStays, pready_o |=> pready_o)
+  `CFI_ASSERT(ApbOneWaitState, psel_i && penable_i && !pready_o |=> pready_o)
   `CFI_ASSERT_KNOWN(ApbReadyKnown, pready_o)
   `CFI_ASSERT(ApbResponseKnown, access |-> !$isunknown({pslverr_o, prdata_o}))
 
