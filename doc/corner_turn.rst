@@ -115,13 +115,15 @@ well-formed groups.
      - The writer writes only a bank it owns, the reader reads only a released bank, the two never use one
        bank in one cycle, a bank is released exactly with a well-formed descriptor, groups are read in release
        order and each once, the queues never overflow, every write falls inside the bank, and the invariants
-       that close the induction (credits, count of readable banks, bank order)
+       that close the induction (credits, count of readable banks, bank order, at most six beats in flight)
    * - data
-     - BMC, bounded to 22 cycles
+     - k-induction of length 4, unbounded
      - Every sample of the k-th group read carries tag k, so no group is read out of order, twice or skipped,
        and no dropped group's data reaches the output. The properties of the prove task are assumed here.
 
-In 22 cycles, three back-to-back groups of four samples reach the output from reset, the third one from
-bank 0 after its first read. Every property of the prove task is also a concurrent assertion of the RTL with the same meaning, run
+The induction of the data task is closed by invariants over the queues, the reader's walk, the ingest's
+position and the tags in flight, which the verification chapter lists. Tags are counted modulo 8 and are the
+same for every sample of a group, so the proof covers the order of groups, not the order of samples within a
+group. Every property of the prove task is also a concurrent assertion of the RTL with the same meaning, run
 in every simulation. The RTL counterpart of the data task is the read-order assertion together with the
 ownership assertions, and the testbench scoreboard checks the data itself.
