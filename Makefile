@@ -6,7 +6,7 @@ include tools/tools.mk
 RTL_F := rtl/cfi.f
 TOP := cfi_top
 
-.PHONY: ci lint test elab tables cases precision-study synth atan-bound formal clean mutants
+.PHONY: ci lint test elab tables cases precision-study synth pnr atan-bound formal clean mutants
 
 ci: lint elab formal coverage mutants test
 
@@ -39,12 +39,35 @@ cases:
 precision-study:
 	python3 dv/numpy/precision_study.py
 
+# layout of each unit, or of those named by UNITS
+pnr:
+	bash tools/pnr.sh $(UNITS)
+
+# routed netlist of each unit against its RTL, then the block's netlist in the simulator
+NETCHECK_UNITS = $(or $(UNITS),cfi_ctrl cfi_ingest cfi_corner_turn cfi_wall_filter cfi_autocorr \
+  cfi_spatial_avg cfi_estimator cfi_postproc cfi_axi_writer)
+
+.PHONY: equiv gate netcheck
+equiv:
+	status=0; \
+	for unit in $(NETCHECK_UNITS); do \
+	  bash tools/equiv.sh $$unit build/pnr/$$unit/results/asap7/$$unit/base/6_final.v \
+	    build/pnr/$$unit/synth/stages || status=1; \
+	done; \
+	exit $$status
+
+gate:
+	bash tools/gate_sim.sh
+
+netcheck: equiv gate
+
 atan-bound:
 	python3 dv/numpy/atan_bound.py
 
 formal:
 	mkdir -p build/formal
 	sby -f dv/formal/corner_turn.sby --prefix build/formal/corner_turn
+	sby -f dv/formal/ctrl_counters.sby --prefix build/formal/ctrl_counters
 
 .PHONY: coverage
 coverage:

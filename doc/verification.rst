@@ -249,10 +249,76 @@ reads them from the coverage database.
    * - Register port
      - Control, shadow, counter, coefficient and unmapped regions, read and write, PSLVERR.
 
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys and fails when any task fails or ends undecided. Every property of a proof is
+also a concurrent assertion that runs in every simulation, except where it names state of the proof harness.
+
+Corner turn
+~~~~~~~~~~~
+
+The harness ``cfi_ct_formal`` joins the ingest and the corner turn with ``BankDepth`` set to 8, under the
+inputs, shapes and sample tags that the corner-turn chapter describes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Engine
+     - Result
+   * - prove
+     - PDR
+     - Unbounded proof of bank ownership, release with a well-formed descriptor, read order, queue room, the
+       bound of six beats in flight and the invariants that close the induction (19 assertions).
+   * - data
+     - k-induction, induction length 4
+     - Unbounded proof that every sample of the k-th group read carries tag k, and that at most four
+       well-formed groups are released and not yet read. The assertions of the prove task are assumed.
+
+The induction of the data task is closed by 63 further assertions: the pointers of the descriptor and output queues, the banks and firing lengths of the
+queued descriptors, the reader's address walk and strides, the ingest's position and its firing-length
+pipeline, the first beats in flight, and the tag held by every bank word, port register, pipeline stage and
+output queue entry. A group's first beat is followed by at least three more, so at most two groups begin among
+the six beats in flight. The assertions on corner-turn and ingest state alone are also concurrent assertions of
+those modules (``CtOutPointers``, ``CtQueuePointers``, ``CtQueueBanks``, ``CtQueueLengths``, ``CtReadSeq``,
+``CtReaderStrides``, ``CtReaderWalk``, ``CtFlightBound``, ``CtFlightFirsts``, ``CtFlightActive``,
+``CtFlightIdle``, ``IngestFrameLimits``, ``IngestFillLimit``, ``IngestReleaseFull`` and the ingest's range and
+address checks). Those that name harness state (the tags, the offered shapes, the size each bank was released
+with and the age of the ingest's frame configuration) exist only in the harness. In simulation the scoreboard
+checks the data that they describe.
+
+Control counters
+~~~~~~~~~~~~~~~~
+
+The harness ``cfi_ctrl_formal`` drives every input of ``cfi_ctrl`` freely after a reset in the first cycle and
+assumes only the APB protocol (an access phase follows its setup phase with the same address and direction).
+For each of the six counters it proves the counter assertions of the control chapter: a write to the
+counter's address clears it and an event on the same edge makes it 1, an event adds exactly one below
+0xFFFFFFFF and leaves 0xFFFFFFFF unchanged, the counter holds otherwise, and a read returns it. The decode is
+also proved to use the address of the access phase.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Engine
+     - Result
+   * - prove
+     - k-induction, induction length 2
+     - Unbounded proof. The induction step starts from any state, so it covers a counter at 0xFFFFFFFF.
+   * - cover
+     - BMC cover, 4 steps, from a free start without reset
+     - Reaches, for every counter, an event at 0xFFFFFFFF without a write, and an event at 0xFFFFFFFF with a
+       clearing write on the same edge, so neither case is proved vacuously.
+
 Not covered
 -----------
 
 * Counter saturation at 0xFFFFFFFF cannot be reached from the ports in a simulation of useful length, and the
-  testbench does not force internal state, so saturation is not tested.
-* The same-edge rule for a counter or status event and its clearing write is checked only as consistency
-  between DROPPED and GROUPS_DROPPED, because the latency from the port to the event is not specified.
+  testbench does not force internal state, so saturation is not tested in simulation. It is proved formally
+  (see Formal proofs).
+* The same-edge rule for a counter or status event and its clearing write is checked in simulation only as
+  consistency between DROPPED and GROUPS_DROPPED, because the latency from the port to the event is not
+  specified. For the counters it is proved formally at the control unit's ports. The same-edge rule of the
+  status bits is not proved.
