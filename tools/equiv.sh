@@ -60,7 +60,8 @@ if [ -n "$stages" ]; then
   cp -r "$stages" "$work/in/stages"
 fi
 
-# write_job GOLDEN_X: registers are free and both designs start from a reset
+# write_job GOLDEN_X: registers are free, and after one reset tick every power-up of the netlist must act as
+# some power-up of the RTL, because synthesis may fix the start value of a register without reset
 write_job() {
   {
     echo "input_paths:"
@@ -75,7 +76,7 @@ write_job() {
       sep=", "
     done
     echo "]"
-    echo "mode: reset"
+    echo "mode: replace"
     echo "reset: {rst_ni: 0}"
     echo "reset_cycles: 1"
     echo "golden_x: $1"
