@@ -2,9 +2,12 @@ Design review
 =============
 
 The plan was reviewed before design work by reviewers who had only the requirements and the plan, and a
-second time from the same two documents while the design was being built. Each finding below was shown
-with a concrete failing case. The first review's fixes went into the plan before the RTL was written, and the
-last two rows come from the second review. Every finding has a test or run that covers it. The test names are lines of ``dv/tests.list`` and run under ``make test``.
+second time from the same two documents while the design was being built. The RTL of every unit was then read
+once more before release, against the requirements and the specification, after the filter output was
+widened. Each finding below was shown with a concrete failing case. The first review's fixes went into the plan
+before the RTL was written. The rows after the coefficient store come from the second review, from the clutter
+tests and from the release reading. Every finding has a test or run that covers it. The test names are lines of
+``dv/tests.list`` and run under ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -18,10 +21,18 @@ last two rows come from the second review. Every finding has a test or run that 
        basis, 12.7 % of gates at E = 4 order 1 and 21.1 % at E = 6 order 4 were more than 2 LSB off in phase,
        and 3.2 % at E = 32 order 0 from a constant clutter residue.
      - High
-     - Basis in s1.22, projections rounded to nine fraction bits, filter output in s18.5, wider
-       autocorrelation and averaging sums.
+     - Basis in s1.22 and wider autocorrelation and averaging sums. The projection and output roundings of
+       this fix were later widened again (next row).
      - ``clutter_e4_o1``, ``clutter_e5_o3``, ``clutter_e6_o4``, ``clutter_e32_o0`` and three random
-       configurations. A tone placed anywhere in the band is a known issue (``clutter_e4_o1_fullband``).
+       configurations
+   * - The same clutter with the tone anywhere in the band. Where the filter removes the tone, a gate keeps 1
+       to 3 LSB of noise, and with c in s18.9 and y in s18.5 only 85.2 % of gates at E = 4 order 1 were within
+       bounds (worst 14.2 LSB). A bit-exact NumPy study put the misses at up to 35 % over orders 0 to 4.
+     - High
+     - Projection coefficients in s18.16 and filter output in s18.12, exact autocorrelation sums of 67 bits in
+       units of 2^-24 LSB² and averaged sums of 73 bits. The loaded basis format is unchanged.
+     - the 19 ``clutter_*_fullband`` cases (every order at its shortest ensemble, at E = 16 and E = 32, and
+       four random configurations), ``make precision-study``
    * - F = 2 with a commit pending from G = 256, B = 8 to G = 128, B = 16. The last slot is cut short by the
        next frame's group start, whose descriptor took the old set, so lines 8 to 15 were never written.
      - High
@@ -77,6 +88,14 @@ last two rows come from the second review. Every finding has a test or run that 
      - The wall filter releases a page for every group or token it retires, so holds and releases pair one
        for one.
      - ``top_coef``
+   * - An APB write whose setup phase falls in reset and whose master waits in the access phase across the
+       end of reset. The address register is loaded only in a setup phase, so the access completes one cycle
+       later to offset 0x000 and the write to CONTROL is lost without an error.
+     - Medium
+     - The address and the access kind are captured in every cycle in which an access does not complete, so
+       a waiting access completes to its own address. The specification states the wait state of the first
+       cycle after reset.
+     - ``top_reset_apb_held``
 
 The log power offset of the plan used only codes up to 560 of 1,023. The offset was raised to 160, so the code
 spans mean powers from about 2^-10 to 2^36 LSB². This was noted and needs no test of its own.
