@@ -22,7 +22,7 @@ MACROS = {
 
 SIGNOFF_LINE = re.compile(
     r"^(?:slack (?P<corner>\w+) (?P<check>setup|hold) (?P<slack>\S+)"
-    r"|(?P<key>reset_paths|cells|macros|nets|open_nets|drc_violations) (?P<count>\d+)"
+    r"|(?P<key>reset_paths|cells|macros|hold_buffers|nets|open_nets|drc_violations) (?P<count>\d+)"
     r"|area (?P<area>[\d.]+))$"
 )
 
@@ -69,7 +69,7 @@ def main():
             elif slack < 0:
                 misses.append(f"{check} slack {slack:.1f} ps at {corner}")
 
-    for key in ("reset_paths", "cells", "macros", "area", "nets", "open_nets", "drc_violations"):
+    for key in ("reset_paths", "cells", "macros", "hold_buffers", "area", "nets", "open_nets", "drc_violations"):
         if key not in figures:
             misses.append(f"no {key} in {signoff.name}")
     if figures.get("reset_paths") == 0:
@@ -109,8 +109,9 @@ def main():
 
     row = " ".join(f"{corner} {check} {slacks.get((corner, check), math.nan):.1f}"
                    for corner in CORNERS for check in ("setup", "hold"))
-    print(f"{unit}: cells {figures.get('cells')} area {figures.get('area')} macros {figures.get('macros')} "
-          f"nets {figures.get('nets')} open {figures.get('open_nets')} drc {figures.get('drc_violations')} {row}")
+    counts = " ".join(f"{key} {figures.get(key)}" for key in
+                      ("cells", "hold_buffers", "area", "macros", "nets", "open_nets", "drc_violations"))
+    print(f"{unit}: {counts} {row}")
     for miss in misses:
         print(f"{unit}: MISS {miss}")
     return 1 if misses else 0

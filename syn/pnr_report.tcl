@@ -18,6 +18,7 @@ puts $report_file [format "reset_paths %d" [llength [find_timing_paths -from [ge
 set block [ord::get_db_block]
 set cells 0
 set macros 0
+set hold_buffers 0
 set area 0.0
 set physical_only [find_physical_only_masters]
 foreach inst [$block getInsts] {
@@ -31,10 +32,14 @@ foreach inst [$block getInsts] {
   if {[$master isBlock]} {
     incr macros
   }
+  if {[string match {hold*} [$inst getName]]} {
+    incr hold_buffers
+  }
   set area [expr {$area + [ord::dbu_to_microns [$master getWidth]] * [ord::dbu_to_microns [$master getHeight]]}]
 }
 puts $report_file "cells $cells"
 puts $report_file "macros $macros"
+puts $report_file "hold_buffers $hold_buffers"
 puts $report_file [format "area %.1f" $area]
 
 # signal nets without wires
