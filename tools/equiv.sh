@@ -107,6 +107,10 @@ fi
 check "$golden_x"
 
 elapsed=$((SECONDS - start))
+changed=$(find rtl -newer "$netlist" -type f | sort | tr '\n' ' ')
+if [ "$rc" -ne 0 ] && [ -n "$changed" ]; then
+  echo "note: changed after the netlist was written: $changed"
+fi
 if [ "$rc" -eq 0 ]; then
   echo "PASS $unit: equivalent, golden_x $golden_x, $(cat "$work/in/dropped.txt") physical cells dropped, ${elapsed}s"
 else
