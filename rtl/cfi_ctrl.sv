@@ -482,19 +482,16 @@ module cfi_ctrl
     assign port_read[c] = addressed && !pwrite_i;
     assign value = counter_q[c];
 
-    `CFI_ASSERT(CounterCleared, port_clear[c] |=> value == CounterW'($past(port_event[c])))
-    `CFI_ASSERT(CounterCounts,
-                !port_clear[c] && port_event[c] && (value != '1) |=> value == $past(value) + 1'b1)
-    `CFI_ASSERT(CounterSaturates, !port_clear[c] && (value == '1) |=> value == '1)
-    `CFI_ASSERT(CounterHolds, !port_clear[c] && !port_event[c] |=> $stable(value))
-    `CFI_ASSERT(CounterReadBack, port_read[c] |-> prdata_o == value)
-
-`ifdef FORMAL
-    // the same properties in the one-expression form that the proof flow reads
+    // previous cycle, held in flops so that simulation and proof read the same values
     logic past_valid_q;
     logic past_clear_q;
     logic past_event_q;
     logic [CounterW-1:0] past_value_q;
+    logic cleared_ok;
+    logic counts_ok;
+    logic saturates_ok;
+    logic holds_ok;
+    logic read_ok;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -510,21 +507,30 @@ module cfi_ctrl
       end
     end
 
+    assign cleared_ok = !past_valid_q || !past_clear_q || (value == CounterW'(past_event_q));
+    assign counts_ok = !past_valid_q || past_clear_q || !past_event_q || (past_value_q == '1)
+                       || (value == past_value_q + 1'b1);
+    assign saturates_ok = !past_valid_q || past_clear_q || (past_value_q != '1) || (value == '1);
+    assign holds_ok = !past_valid_q || past_clear_q || past_event_q || (value == past_value_q);
+    assign read_ok = !port_read[c] || (prdata_o == value);
+
+    `CFI_ASSERT(CounterCleared, cleared_ok)
+    `CFI_ASSERT(CounterCounts, counts_ok)
+    `CFI_ASSERT(CounterSaturates, saturates_ok)
+    `CFI_ASSERT(CounterHolds, holds_ok)
+    `CFI_ASSERT(CounterReadBack, read_ok)
+
+`ifdef FORMAL
     FormalCounterCleared :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     (!past_valid_q || !past_clear_q || (value == CounterW'(past_event_q))));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) cleared_ok);
     FormalCounterCounts :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     (!past_valid_q || past_clear_q || !past_event_q || (past_value_q == '1)
-                      || (value == past_value_q + 1'b1)));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) counts_ok);
     FormalCounterSaturates :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     (!past_valid_q || past_clear_q || (past_value_q != '1) || (value == '1)));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) saturates_ok);
     FormalCounterHolds :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     (!past_valid_q || past_clear_q || past_event_q || (value == past_value_q)));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) holds_ok);
     FormalCounterReadBack :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) (!port_read[c] || (prdata_o == value)));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) read_ok);
 
     // saturation and a clear meeting an event are reached from a free start
     FormalCounterSaturateSeen :
