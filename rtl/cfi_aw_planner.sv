@@ -32,6 +32,7 @@ module cfi_aw_planner
   localparam int unsigned OffsetW = LineW + PitchBeatW;
   localparam int unsigned LenW = 5;
   localparam int unsigned LineDepth = 4;
+  localparam int unsigned LineIdxW = $clog2(LineDepth);
   localparam int unsigned InflightW = $clog2(LineDepth + 1);
 
   typedef struct packed {
@@ -201,6 +202,59 @@ module cfi_aw_planner
   `CFI_ASSERT(LineNotEmpty, line_pop && !line_head.token |-> line_head.beats != '0)
   `CFI_ASSERT(BurstInPage, active_q |-> 13'(addr_q[11:0]) + 13'({burst_beats, 4'b0000}) <= 13'h1000)
   `CFI_ASSERT(BurstBeats, active_q |-> burst_beats != '0 && burst_beats <= LenW'(16))
+  // lines in flight have beats and an aligned address, kept for the checks and the proofs
+`ifndef SYNTHESIS
+  `define CFI_PLAN_CHECKS
+`elsif FORMAL
+  `define CFI_PLAN_CHECKS
+`endif
+
+`ifdef CFI_PLAN_CHECKS
+  logic lines_legal;
+
+  always_comb begin
+    // verilator lint_off UNUSEDSIGNAL
+    // the aborted flag of a queued line is not checked
+    line_t entry;
+    // verilator lint_on UNUSEDSIGNAL
+    lines_legal = !(p1_valid_q && !p1_token_q && ((p1_beats_q == '0) || (p1_base_q[3:0] != '0)))
+               && !(p2_valid_q && !p2_token_q && ((p2_beats_q == '0) || (p2_base_q[3:0] != '0)))
+               && !(p3_valid_q && !p3_token_q && ((p3_beats_q == '0) || (p3_addr_q[3:0] != '0)))
+               && !(active_q && ((left_q == '0) || (addr_q[3:0] != '0)));
+    for (int i = 0; i < LineDepth; i++) begin
+      entry = u_line_fifo.entry_q[LineIdxW'(u_line_fifo.rd_ptr_q+LineIdxW'(i))];
+      if ((InflightW'(i) < line_count) && !entry.token
+          && ((entry.beats == '0) || (entry.addr[3:0] != '0))) begin
+        lines_legal = 1'b0;
+      end
+    end
+  end
+`endif
+
+`ifndef SYNTHESIS
+  `CFI_ASSERT(LinesLegal, lines_legal)
+  `CFI_ASSERT(LineCountBound, line_count <= InflightW'(LineDepth))
+  `CFI_ASSERT(LineQueuePointers,
+              LineIdxW'(u_line_fifo.wr_ptr_q - u_line_fifo.rd_ptr_q) == LineIdxW'(line_count))
+`endif
+
+`ifdef FORMAL
+  FormalLinesLegal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (lines_legal));
+  FormalLineQueuePointers :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (LineIdxW'(u_line_fifo.wr_ptr_q - u_line_fifo.rd_ptr_q) == LineIdxW'(line_count)));
+  FormalInflightBound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   ((inflight_q <= InflightW'(LineDepth)) && (line_count <= InflightW'(LineDepth))));
+  FormalInflightCount :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (inflight_q == line_count + InflightW'(p1_valid_q) + InflightW'(p2_valid_q)
+                                  + InflightW'(p3_valid_q)));
+`endif
+
+  `undef CFI_PLAN_CHECKS
+
   `CFI_ASSERT_HANDSHAKE(BurstHold, burst_valid_o, burst_ready_i, {
                         burst_token_o, burst_aborted_o, burst_addr_o, burst_len_o, burst_end_o})
 

@@ -526,9 +526,177 @@ module cfi_axi_writer
   `CFI_ASSERT(AwAligned, m_axi_awvalid_o |-> m_axi_awaddr_o[3:0] == 4'b0000)
   `CFI_ASSERT(WStrbLanes, m_axi_wvalid_o |-> m_axi_wstrb_o[3:0] == 4'hF)
 
+  // pin and buffer bookkeeping, kept for the checks in simulation and in the proofs
 `ifndef SYNTHESIS
-  // burst bookkeeping seen at the pins only
+  `define CFI_WR_CHECKS
+`elsif FORMAL
+  `define CFI_WR_CHECKS
+`endif
+
+`ifdef CFI_WR_CHECKS
+  localparam int unsigned ProgressW = 2;
+  localparam int unsigned ProgressMax = 1;
+
+  logic aw_take;
+  logic w_take;
+  logic [7:0] w_beats_q;
+  logic [IssueW-1:0] aw_accepted_q;
+  logic [IssueW-1:0] w_bursts_q;
+  logic [BeatIdxW-1:0] aw_lead_q;
+  logic [BeatIdxW-1:0] aw_beats;
+  logic port_free;
+  logic aw_held;
+  logic w_held;
+  logic [ProgressW-1:0] start_wait_q;
+
+  assign aw_take = m_axi_awvalid_o && m_axi_awready_i;
+  assign w_take = m_axi_wvalid_o && m_axi_wready_i;
+  assign aw_beats = BeatIdxW'(aw_head.len) + 1'b1;
+
+  // a buffered burst at either queue head that stays although the port is ready
+  assign port_free = m_axi_awready_i && m_axi_wready_i;
+  assign aw_held = aw_pending && !aw_head.token && aw_buffered && aw_credit && !aw_issue;
+  assign w_held = (w_left_q == '0) && w_pending && !w_token && w_buffered && !w_start;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_beats_q <= '0;
+      aw_accepted_q <= '0;
+      w_bursts_q <= '0;
+      aw_lead_q <= '0;
+      start_wait_q <= '0;
+    end else begin
+      if (aw_take) begin
+        aw_accepted_q <= aw_accepted_q + 1'b1;
+      end
+      if (w_take) begin
+        if (m_axi_wlast_o) begin
+          w_beats_q  <= '0;
+          w_bursts_q <= w_bursts_q + 1'b1;
+        end else begin
+          w_beats_q <= w_beats_q + 1'b1;
+        end
+      end
+      aw_lead_q <= aw_lead_q + BeatIdxW'(commit) - (aw_issue ? aw_beats : '0);
+      if (!(aw_held || w_held) || !port_free) begin
+        start_wait_q <= '0;
+      end else if (start_wait_q != '1) begin
+        start_wait_q <= start_wait_q + 1'b1;
+      end
+    end
+  end
+
+  // every burst waiting for AW is aligned and stays inside its page
+  logic [BurstPtrW-1:0] aw_window;
+  logic queue_in_page;
+
+  assign aw_window = burst_wr_q - aw_ptr_q;
+
+  always_comb begin
+    logic [BurstIdxW-1:0] index;
+    queue_in_page = 1'b1;
+    for (int i = 0; i < BurstDepth; i++) begin
+      index = BurstIdxW'(aw_ptr_q + BurstPtrW'(i));
+      if ((BurstPtrW'(i) < aw_window) && !burst_q[index].token
+          && ((burst_q[index].addr[3:0] != '0)
+              || (13'(burst_q[index].addr[11:0]) + 13'({burst_q[index].len, 4'b0000}) >= 13'h1000)))
+      begin
+        queue_in_page = 1'b0;
+      end
+    end
+  end
+
+  // running beat counts that tie the burst queue to the buffer and to both channels
+  logic [BeatIdxW-1:0] loaded_total;
+  logic [BeatIdxW-1:0] issued_total;
+  logic [BurstPtrW-1:0] w_window;
+  logic [BurstPtrW-1:0] queue_window;
+  logic [BeatIdxW-1:0] aw_origin;
+  logic [BeatIdxW-1:0] w_origin;
+  logic [BeatIdxW-1:0] w_started;
+  logic queue_chained;
+
+  assign loaded_total = commit_beats_q - BeatIdxW'(buf_count_q);
+  assign issued_total = commit_beats_q - aw_lead_q;
+  assign w_window = burst_wr_q - w_ptr_q;
+  assign queue_window = (aw_window > w_window) ? aw_window : w_window;
+  assign w_started = (w_left_q != '0) ? BeatIdxW'(w_len) + 1'b1 - BeatIdxW'(w_left_q) : '0;
+
+  // each burst ends where the planner's count, less the later bursts, says
+  always_comb begin
+    logic [BurstIdxW-1:0] index;
+    logic [ BeatIdxW-1:0] origin;
+    origin = u_planner.end_q;
+    queue_chained = 1'b1;
+    aw_origin = origin;
+    w_origin = origin;
+    for (int i = 0; i < BurstDepth; i++) begin
+      index = BurstIdxW'(burst_wr_q - BurstPtrW'(i + 1));
+      if ((BurstPtrW'(i) < queue_window) && !burst_q[index].token) begin
+        if (burst_q[index].last_beat != origin) begin
+          queue_chained = 1'b0;
+        end
+        origin = origin - BeatIdxW'(burst_q[index].len) - 1'b1;
+      end
+      if (BurstPtrW'(i + 1) == aw_window) begin
+        aw_origin = origin;
+      end
+      if (BurstPtrW'(i + 1) == w_window) begin
+        w_origin = origin;
+      end
+    end
+  end
+
+  // prefetch state, at least two beats ahead once two were committed two cycles before
+  logic [BufCountW-1:0] fetch_ahead;
+  logic [BufCountW-1:0] commit_step;
+  logic [FetchCountW:0] fetch_wrap;
+  logic fetch_split;
+  logic fetch_near;
+  logic w_burst_held;
+  logic w_register;
+
+  assign fetch_ahead = BufCountW'(fetch_count) + BufCountW'(fetch_q);
+  assign commit_step = BufCountW'(commit_beats_q - w_commit_beats_q);
+  assign fetch_wrap = (FetchCountW + 1)'(u_fetch_fifo.rd_ptr_q) + (FetchCountW + 1)'(fetch_count);
+  assign fetch_split = (fetch_left_q <= buf_count_q) && (buf_count_q <= BufCountW'(BufDepth))
+                    && (fetch_ahead == buf_count_q - fetch_left_q)
+                    && (fetch_ahead <= BufCountW'(FetchDepth))
+                    && (u_fetch_fifo.rd_ptr_q < 2'(FetchDepth))
+                    && ((FetchCountW + 1)'(u_fetch_fifo.wr_ptr_q)
+                        == ((fetch_wrap >= (FetchCountW + 1)'(FetchDepth))
+                            ? fetch_wrap - (FetchCountW + 1)'(FetchDepth) : fetch_wrap));
+  assign fetch_near = (commit_beats_q - w_commit_beats_q <= BeatIdxW'(1))
+                   && ((buf_count_q >= commit_step + BufCountW'(2)) ? (fetch_ahead >= BufCountW'(2))
+                       : (fetch_ahead + commit_step >= buf_count_q));
+  assign w_burst_held = (w_left_q == '0)
+                     || (w_pending && !w_token && (w_left_q <= w_len)
+                         && (buf_count_q >= BufCountW'(w_left_q)) && !fetch_empty
+                         && ((w_left_q < 4'd2) || (fetch_ahead >= BufCountW'(2))) && wvalid_q);
+  assign w_register = (!wvalid_q || wlast_q || (w_left_q != '0))
+                   && (wvalid_q ? (w_beats_q + 8'(w_left_q) < 8'(AxiMaxBurst)) : (w_beats_q == '0));
+
+  // a line held in the input buffer has 1 to GateMax gates and an aligned base
+  // verilator lint_off UNUSEDSIGNAL
+  // only the line fields of the spare entry are checked
+  in_beat_t spare_beat;
+  // verilator lint_on UNUSEDSIGNAL
+  logic in_legal;
+  logic spare_legal;
+
+  assign spare_beat = u_skid.spare_q;
+  assign in_legal = !in_valid || !in_beat.mark.first_gate
+                 || ((in_beat.gates != '0) && (in_beat.gates <= GateW'(GateMax))
+                     && (in_beat.base[3:0] == '0));
+  assign spare_legal = !u_skid.spare_valid_q || !spare_beat.mark.first_gate
+                    || ((spare_beat.gates != '0) && (spare_beat.gates <= GateW'(GateMax))
+                        && (spare_beat.base[3:0] == '0));
+`endif
+
+`ifndef SYNTHESIS
+  // burst lengths and records seen at the pins, in order
   localparam int unsigned LogDepth = 32;
+  localparam int unsigned RecLogDepth = 256;
 
   logic [7:0] aw_log_q[LogDepth];
   logic [7:0] w_log_q[LogDepth];
@@ -536,32 +704,27 @@ module cfi_axi_writer
   logic [5:0] aw_log_rd_q;
   logic [5:0] w_log_wr_q;
   logic [5:0] w_log_rd_q;
-  logic [7:0] w_beats_q;
-  logic [IssueW-1:0] aw_accepted_q;
   logic log_match;
+  logic [RecordW-1:0] rec_log_q[RecLogDepth];
+  logic [8:0] rec_log_wr_q;
+  logic [8:0] rec_log_rd_q;
+  logic [2:0] w_lanes;
+  logic w_lanes_match;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       aw_log_wr_q <= '0;
       aw_log_rd_q <= '0;
-      w_log_wr_q <= '0;
-      w_log_rd_q <= '0;
-      w_beats_q <= '0;
-      aw_accepted_q <= '0;
+      w_log_wr_q  <= '0;
+      w_log_rd_q  <= '0;
     end else begin
-      if (m_axi_awvalid_o && m_axi_awready_i) begin
+      if (aw_take) begin
         aw_log_q[aw_log_wr_q[4:0]] <= m_axi_awlen_o;
         aw_log_wr_q <= aw_log_wr_q + 1'b1;
-        aw_accepted_q <= aw_accepted_q + 1'b1;
       end
-      if (m_axi_wvalid_o && m_axi_wready_i) begin
-        if (m_axi_wlast_o) begin
-          w_log_q[w_log_wr_q[4:0]] <= w_beats_q;
-          w_log_wr_q <= w_log_wr_q + 1'b1;
-          w_beats_q <= '0;
-        end else begin
-          w_beats_q <= w_beats_q + 1'b1;
-        end
+      if (w_take && m_axi_wlast_o) begin
+        w_log_q[w_log_wr_q[4:0]] <= w_beats_q;
+        w_log_wr_q <= w_log_wr_q + 1'b1;
       end
       if (log_match) begin
         aw_log_rd_q <= aw_log_rd_q + 1'b1;
@@ -572,6 +735,35 @@ module cfi_axi_writer
 
   assign log_match = (aw_log_rd_q != aw_log_wr_q) && (w_log_rd_q != w_log_wr_q);
 
+  // records in input order, each taken once by a strobed W lane
+  always_comb begin
+    w_lanes = '0;
+    w_lanes_match = 1'b1;
+    for (int r = 0; r < RecordsPerBeat; r++) begin
+      if (m_axi_wstrb_o[r*4]) begin
+        w_lanes = w_lanes + 1'b1;
+        if (m_axi_wdata_o[r*RecordW+:RecordW] !== rec_log_q[8'(rec_log_rd_q+9'(r))]) begin
+          w_lanes_match = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rec_log_wr_q <= '0;
+      rec_log_rd_q <= '0;
+    end else begin
+      if (s_valid_i && s_ready_o && !s_beat_i.mark.token) begin
+        rec_log_q[rec_log_wr_q[7:0]] <= s_beat_i.record;
+        rec_log_wr_q <= rec_log_wr_q + 1'b1;
+      end
+      if (w_take) begin
+        rec_log_rd_q <= rec_log_rd_q + 9'(w_lanes);
+      end
+    end
+  end
+
   `CFI_ASSERT(BurstBeatsMatchLen,
               log_match |-> aw_log_q[aw_log_rd_q[4:0]] == w_log_q[w_log_rd_q[4:0]])
   `CFI_ASSERT(WBurstNotTooLong, m_axi_wvalid_o |-> w_beats_q < 8'(AxiMaxBurst))
@@ -581,6 +773,87 @@ module cfi_axi_writer
   `CFI_ASSERT(OutstandingMax, IssueW'(aw_accepted_q - b_count_q) <= IssueW'(AxiMaxOutstanding))
   `CFI_ASSERT(BIdMatches, b_take |-> m_axi_bid_i == AxiId)
   `CFI_ASSERT(BOnlyOutstanding, b_take |-> aw_accepted_q != b_count_q)
+  `CFI_ASSERT(BOnlyIssued, b_take |-> outstanding != '0)
+  `CFI_ASSERT(WInsideBurst, w_beats_q != '0 |-> m_axi_wvalid_o)
+  `CFI_ASSERT(AwWholeBurstBuffered, aw_issue |-> aw_lead_q >= aw_beats)
+  `CFI_ASSERT(WRecordsInOrder, w_take |-> w_lanes_match)
+  `CFI_ASSERT(WLanesAccepted, w_take |-> 9'(rec_log_wr_q - rec_log_rd_q) >= 9'(w_lanes))
+  `CFI_ASSERT(RecLogNoOverflow, 9'(rec_log_wr_q - rec_log_rd_q) < 9'(RecLogDepth))
+  `CFI_ASSERT(WStrbPrefix,
+              m_axi_wvalid_o |-> m_axi_wstrb_o == AxiStrbW'((33'd1 << (4 * 32'(w_lanes))) - 1'b1))
+  `CFI_ASSERT(BurstStartProgress, start_wait_q <= ProgressW'(ProgressMax))
+  `CFI_ASSERT(AcceptedIssued, aw_accepted_q == aw_issued_q - IssueW'(awvalid_q))
+  `CFI_ASSERT(QueueInPage, queue_in_page)
+  `CFI_ASSERT(InLineLegal, in_legal && spare_legal)
+  `CFI_ASSERT(QueueWindows,
+              aw_window <= BurstPtrW'(BurstDepth) && w_window <= BurstPtrW'(BurstDepth))
+  `CFI_ASSERT(QueueChained, queue_chained)
+  `CFI_ASSERT(AwOrigin, aw_origin == issued_total)
+  `CFI_ASSERT(WOrigin, w_origin + w_started == loaded_total)
+  `CFI_ASSERT(FetchSplit, fetch_split)
+  `CFI_ASSERT(FetchNear, fetch_near)
+  `CFI_ASSERT(WBurstHeld, w_burst_held)
+  `CFI_ASSERT(WRegister, w_register)
 `endif
+
+`ifdef FORMAL
+  // the same properties in the one-expression form that the proof flow reads
+  FormalOutstandingMax :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (IssueW'(aw_accepted_q - b_count_q) <= IssueW'(AxiMaxOutstanding)));
+  FormalIssuedMax :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (outstanding <= IssueW'(AxiMaxOutstanding)));
+  FormalBOnlyOutstanding :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!b_take || (aw_accepted_q != b_count_q)));
+  FormalBOnlyIssued :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!b_take || (outstanding != '0)));
+  FormalWInsideBurst :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ((w_beats_q == '0) || m_axi_wvalid_o));
+  FormalWBurstNotTooLong :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (!m_axi_wvalid_o || (w_beats_q < 8'(AxiMaxBurst))));
+  FormalAwMaxBurst :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (!m_axi_awvalid_o || (m_axi_awlen_o < 8'(AxiMaxBurst))));
+  FormalAwNo4kCross :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (!m_axi_awvalid_o
+                    || (13'(m_axi_awaddr_o[11:0]) + {1'b0, m_axi_awlen_o, 4'b0000} < 13'h1000)));
+  FormalAwWholeBurstBuffered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!aw_issue || (aw_lead_q >= aw_beats)));
+  FormalBurstStartProgress :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (start_wait_q <= ProgressW'(ProgressMax)));
+
+  // invariants that close the induction
+  FormalAcceptedIssued :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (aw_accepted_q == aw_issued_q - IssueW'(awvalid_q)));
+  FormalQueueInPage :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (queue_in_page));
+  FormalInLineLegal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (in_legal && spare_legal));
+  FormalFetchBeatReady :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!w_load || !fetch_empty));
+  FormalQueueWindows :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   ((aw_window <= BurstPtrW'(BurstDepth)) && (w_window <= BurstPtrW'(BurstDepth))));
+  FormalQueueChained :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (queue_chained));
+  FormalAwOrigin :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (aw_origin == issued_total));
+  FormalWOrigin :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (w_origin + w_started == loaded_total));
+  FormalFetchSplit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (fetch_split));
+  FormalFetchNear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (fetch_near));
+  FormalWBurstHeld :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (w_burst_held));
+  FormalWRegister :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (w_register));
+`endif
+
+  `undef CFI_WR_CHECKS
 
 endmodule
