@@ -68,6 +68,7 @@ formal:
 	mkdir -p build/formal
 	sby -f dv/formal/corner_turn.sby --prefix build/formal/corner_turn
 	sby -f dv/formal/ctrl_counters.sby --prefix build/formal/ctrl_counters
+	sby -f dv/formal/axi_writer.sby --prefix build/formal/axi_writer
 
 .PHONY: coverage
 coverage:
