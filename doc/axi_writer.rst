@@ -125,9 +125,52 @@ the W output register.
 Assertions
 ----------
 
-The unit asserts at its AXI pins that AWVALID and WVALID hold with a stable payload until taken, that WVALID
-stays high between the beats of a burst, that every burst has AWLEN+1 beats with WLAST on the last only, that
-AWLEN is below 16, that no burst crosses a 4 KB boundary, that at most eight bursts are outstanding and that no
-B response arrives without one. Internally it asserts the input line framing, that the data buffer, burst
-queue, line queue and frame queue never overflow or underflow, and that the planner's bursts stay inside their
-page.
+The unit asserts at its AXI pins that AWVALID and WVALID hold with a stable payload until taken, that AWLEN is
+below 16 and every address is 16-byte aligned, and that WSTRB covers lane 0. Internally it asserts the input
+line framing, that the data buffer, burst queue, line queue, prefetch queue and frame queue never overflow or
+underflow, and that the planner's bursts stay inside their page. The assertions below are also proved by ``make formal`` (the Formal proofs section of the system
+verification chapter), in the task named. An unbounded task holds for every reachable state, and a BMC task
+holds for the stated number of cycles after reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Rule
+     - Proof
+   * - ``OutstandingMax``, ``OutstandingIssued``
+     - At most eight bursts are outstanding at the pins (AW taken, B not yet received) and in the credit count
+       of issued bursts.
+     - count, unbounded
+   * - ``BOnlyOutstanding``, ``BOnlyIssued``
+     - No B response is taken while no burst is outstanding.
+     - count, unbounded
+   * - ``AwNo4kCross``, ``QueueInPage``
+     - No burst crosses a 4 KB boundary, at the pins or in the burst queue.
+     - page, unbounded
+   * - ``AwWholeBurstBuffered``
+     - When AWVALID is raised, the beats committed to the data buffer cover every burst issued so far, this
+       one included.
+     - wchan, unbounded
+   * - ``WInsideBurst``, ``WBurstNotTooLong``, ``FetchBeatReady``
+     - WVALID stays high from the first beat of a burst to its WLAST beat, no W burst passes 16 beats, and
+       the W output register loads only from a filled prefetch queue.
+     - wchan, unbounded
+   * - ``BurstBeatsMatchLen``
+     - The k-th W burst has exactly AWLEN+1 beats of the k-th AW, with WLAST on its last beat only, so W
+       beats follow the AW order.
+     - order, BMC 20 cycles, for one burst index chosen by the solver
+   * - ``WRecordsInOrder``, ``WLanesAccepted``, ``WStrbPrefix``
+     - Every record taken at the input leaves once, in input order, in a W lane whose strobes are set, the
+       strobed lanes form a prefix of the beat, and no strobed lane lies beyond the records taken.
+     - data, BMC 14 cycles, for one record index chosen by the solver
+   * - ``BurstStartProgress``
+     - With AWREADY and WREADY high, a buffered burst at the head of the AW queue with fewer than eight bursts
+       outstanding, or at the head of the W queue, leaves within one cycle (N = 1).
+     - progress, unbounded
+
+The simulation assertions of the order and data rows check every burst and record through logs of AWLEN values
+and of the records taken, while the proofs track one chosen index. The proofs are closed by further invariants
+of the writer and planner, listed in the system verification chapter, which are also concurrent assertions. The
+progress bound covers the writer's own latency. A burst held back by the outstanding limit or the frame queue
+waits for B responses, which the memory controls, and no bound is proved for that wait.

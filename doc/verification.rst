@@ -312,6 +312,69 @@ also proved to use the address of the access phase.
      - Reaches, for every counter, an event at 0xFFFFFFFF without a write, and an event at 0xFFFFFFFF with a
        clearing write on the same edge, so neither case is proved vacuously.
 
+AXI writer
+~~~~~~~~~~
+
+The harness ``cfi_wr_formal`` drives ``cfi_axi_writer`` with a 16-bit address after a reset in the first cycle.
+The line stream has gaps and offers frame-close tokens and lines of 1 to 127 gates in any order, with any
+16-byte aligned grid base, any pitch below 4 KB, line indices 0 to 15 and any record values. These lines are
+shorter than the specification's 16 to 1,024 gates but reach every burst length from 1 to 16 beats, two bursts
+per line and the 4 KB cut. The memory model keeps AWREADY and WREADY free and gives a B response, held until it
+is taken, only for a burst whose AW and last W beat it has taken.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Engine
+     - Result
+   * - count
+     - k-induction, induction length 2
+     - Unbounded proof that at most eight bursts are outstanding, both at the pins and in the writer's own
+       credit count, and that no B response is taken while none is outstanding. The burst queue's outputs and
+       the planner's burst valid are cut points, so the proof holds for any burst contents.
+   * - page
+     - k-induction, induction length 2
+     - Unbounded proof that AWLEN is below 16 and no burst crosses a 4 KB boundary, with every queued burst
+       aligned and inside its page.
+   * - wchan
+     - k-induction, induction length 2
+     - Unbounded proof that AW is raised only when the beats of every burst issued so far, its own included,
+       have been committed to the data buffer, that WVALID stays high inside a burst, that no W burst passes 16
+       beats and that the W output register loads only from a filled prefetch queue.
+   * - order
+     - BMC, 20 steps
+     - The k-th W burst, for a k chosen by the solver, has AWLEN+1 beats of the k-th AW with WLAST on its last
+       beat only. Bounded.
+   * - data
+     - BMC, 14 steps
+     - For a record index chosen by the solver, the record leaves in the W lane that follows the records
+       before it in input order, strobed lanes form a prefix of the beat, and no strobed lane lies beyond the
+       records taken. Bounded.
+   * - progress
+     - k-induction, induction length 3
+     - Unbounded proof that, with AWREADY and WREADY high, a buffered burst at the head of the AW queue with
+       fewer than eight bursts outstanding, or at the head of the W queue, leaves within one cycle. A wait
+       for B responses at the outstanding limit or the frame queue is not bounded by this proof.
+
+The inductions are closed by further assertions: the writer's AW accepted count equals its issue count less a
+pending AWVALID, the harness counts equal the writer's, lines in the input buffer and in the planner's pipeline
+and line queue have 1 to 1,024 gates and an aligned address, the planner's in-flight count and line queue
+pointers agree, the queue windows are at most eight entries, every queued burst ends at the planner's running
+beat count less the later bursts, the AW and W channels start at the beats issued and loaded so far, the
+prefetch holds the beats committed and not yet fetched, and it is two beats ahead once two beats were committed
+two cycles before. Each of these is also a concurrent assertion of the writer or planner
+(``AcceptedIssued``, ``InLineLegal``, ``LinesLegal``, ``LineCountBound``, ``LineQueuePointers``,
+``QueueWindows``, ``QueueChained``, ``AwOrigin``, ``WOrigin``, ``FetchSplit``, ``FetchNear``, ``WBurstHeld``,
+``WRegister``), except the match of the harness counts. The order and data tasks check harness state, and
+their concurrent counterparts in the writer check every burst and record rather than a chosen one:
+``BurstBeatsMatchLen`` compares a log of AWLEN values with the beats of each W burst, and ``WRecordsInOrder``
+compares every strobed lane with a log of the records taken.
+
+The order and data tasks did not converge as inductions and are bounded. Their depths reach only the first
+bursts and records after reset, because the solver time grows steeply beyond them, so they add little beyond
+the simulation assertions.
+
 Not covered
 -----------
 
