@@ -428,7 +428,7 @@ module cfi_ctrl
   `CFI_ASSERT(ApbStableInAccess, psel_i && !penable_i |=> $stable({paddr_i, pwrite_i}))
   `CFI_ASSERT(ApbStableWriteData, psel_i && !penable_i && pwrite_i |=> $stable({pwdata_i, pstrb_i}))
   `CFI_ASSERT(ApbAccessEnds, access |=> !penable_i)
-  `CFI_ASSERT(ApbReadyAfterReset, !pready_o |-> !$past(rst_ni))
+  `CFI_ASSERT(ApbReadyAfterReset, rst_ni && !pready_o |-> !$past(rst_ni))
   `CFI_ASSERT_KNOWN(ApbReadyKnown, pready_o)
   `CFI_ASSERT(ApbResponseKnown, access |-> !$isunknown({pslverr_o, prdata_o}))
 
