@@ -371,9 +371,10 @@ their concurrent counterparts in the writer check every burst and record rather 
 ``BurstBeatsMatchLen`` compares a log of AWLEN values with the beats of each W burst, and ``WRecordsInOrder``
 compares every strobed lane with a log of the records taken.
 
-The order and data tasks did not converge as inductions and are bounded. Their depths reach only the first
-bursts and records after reset, because the solver time grows steeply beyond them, so they add little beyond
-the simulation assertions.
+PDR did not converge on the order and data tasks within about five minutes, and their chosen-index state has
+no invariants that would close an induction, so both are bounded. Their depths reach only the first bursts and
+records after reset, because the solver time grows steeply beyond them, so they add little beyond the
+simulation assertions.
 
 Not covered
 -----------
