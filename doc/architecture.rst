@@ -60,6 +60,12 @@ Units are joined by valid and ready handshakes. A beat is held stable from the c
 is taken, and valid never waits for ready. Every unit registers its ready towards its upstream neighbour, so
 no combinational path runs from one unit's ready input to another unit's ready output.
 
+The ingest and the corner turn form one unit of the requirements, the corner-turn writer, and are joined by
+write and descriptor grants rather than a stream. The corner turn forms those grants combinationally from its
+own registered state together with the ingest's registered write, release and descriptor push of the same
+cycle. The path is short (two flops and a few
+gates), it ends in the ingest's registered TREADY, and no ready input of another unit reaches it.
+
 .. list-table::
    :header-rows: 1
 
