@@ -328,7 +328,8 @@ error. Accesses to unmapped addresses, which include vectors 5 to 7 of each coef
    * - 0x000
      - ID
      - RO
-     - 0xCF1D0100
+     - [31:16] block code (0xCF1D), [15:8] major version (1), [7:0] minor version (0), so 0xCF1D0100 for
+       release 1.0
    * - 0x004
      - CONTROL
      - RW

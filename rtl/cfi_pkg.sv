@@ -101,7 +101,14 @@ package cfi_pkg;
   localparam logic [ApbAddrW-1:0] RegCoefPageStride = 12'h400;
   localparam logic [ApbAddrW-1:0] RegCoefVectorStride = 12'h080;
 
-  localparam logic [31:0] BlockId = 32'hCF1D_0100;
+  // id register, block code and release
+  localparam logic [15:0] BlockCode = 16'hCF1D;
+  localparam logic [7:0] VersionMajor = 8'd1;
+  localparam logic [7:0] VersionMinor = 8'd0;
+  localparam int unsigned IdCodeLsb = 16;
+  localparam int unsigned IdMajorLsb = 8;
+  localparam int unsigned IdMinorLsb = 0;
+  localparam logic [31:0] BlockId = {BlockCode, VersionMajor, VersionMinor};
 
   // control and interrupt bits
   localparam int unsigned CtrlEnableBit = 0;

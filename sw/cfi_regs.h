@@ -42,7 +42,16 @@
 #define CFI_COEF_VALUE_MASK       0x00FFFFFFu
 #define CFI_COEF_FRAC_BITS        22u
 
-/* ID */
+/* ID, block code and release 1.0 */
+#define CFI_ID_CODE_SHIFT         16u
+#define CFI_ID_CODE_MASK          0xFFFF0000u
+#define CFI_ID_MAJOR_SHIFT        8u
+#define CFI_ID_MAJOR_MASK         0x0000FF00u
+#define CFI_ID_MINOR_SHIFT        0u
+#define CFI_ID_MINOR_MASK         0x000000FFu
+#define CFI_ID_CODE               0xCF1Du
+#define CFI_ID_MAJOR              1u
+#define CFI_ID_MINOR              0u
 #define CFI_ID_RESET              0xCF1D0100u
 
 /* CONTROL */
