@@ -206,8 +206,12 @@ Every test runs from a fixed seed with assertions on. ``make test TESTS=top_`` r
        each followed by an APB read and an offered group start in the first cycle after reset. The coefficient
        store keeps its contents through reset.
    * - ``top_bready_first_cycle``
-     - The reset test with BREADY also checked in the first cycle after each reset, as the AXI writer chapter
-       states it. It is marked xfail because BREADY is low in that cycle.
+     - The reset test with BREADY also checked in the first cycle after each reset, where it must be low
+       because it rises on the first edge after reset. Every test checks that it is high from the second
+       cycle on.
+   * - ``top_reset_apb_held``
+     - An APB write to CONTROL and a read of GATES, each with its setup phase in reset and its access phase
+       held across the end of reset. Each takes exactly one wait state and completes to its own address.
    * - ``top_random_*``
      - Random rounds of configuration, basis, malformed and good groups, stream gaps, memory delays and errors,
        with commits pending under traffic, commits while disabled, aborts and resets. Beside the stimulus, a
@@ -215,6 +219,14 @@ Every test runs from a fixed seed with assertions on. ``make test TESTS=top_`` r
        coefficient writes to the active page, unmapped and zero-strobe writes. ``top_random_slow_memory``
        holds AWREADY at 5% and WREADY at 10% with B delays up to 200 cycles, ``top_random_gaps`` leaves
        gaps before 90% of the beats, and ``top_random_soak_*`` run twelve rounds at full group sizes.
+   * - ``top_wide_sums``
+     - Full-scale data through bases far from orthonormal (alternating full-scale words and random words), so
+       c and y saturate and the autocorrelation and averaged sums reach 67 and 72 bits, every record checked
+       against the model.
+   * - ``model_selftest``
+     - The reference model's filter, sums and estimator codes on hand-worked vectors (rounding ties, both
+       saturations, sums above 2^64, the power unit offset, the negative real axis). The same check runs
+       whenever the system model is built, so every top-level test fails on a model error.
    * - ``*_bp``
      - The cut-short commit boundary, abort, last-slot and reset tests again with AWREADY at 20%, WREADY at
        30%, B delays up to 100 cycles and stream gaps before 10% of the beats.
