@@ -35,8 +35,9 @@ ifeq ($(DESIGN_NAME),cfi_postproc)
   export CORE_ASPECT_RATIO = 2
 endif
 
-# timing repair
+# timing repair, with hold repaired once more after detailed routing
 export HOLD_SLACK_MARGIN = 10
+export ROUTED_HOLD_SLACK_MARGIN = 5
 export SETUP_SLACK_MARGIN = 0
 export HOLD_BUFFER_PERCENT = 100
 export POST_CTS_TCL = $(SYN_DIR)pnr_hold.tcl
