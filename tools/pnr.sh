@@ -34,10 +34,11 @@ for unit in "${units[@]}"; do
   fi
 
   # layout by the stock flow on the router; the netlist goes in through the synthesis step, which is not
-  # remade from then on, and the virtual clock of the port delays follows the clock tree
+  # remade from then on, the virtual clock of the port delays follows the clock tree, and timing is repaired
+  # once more on the routed layout
   flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" DESIGN_NAME="$unit"
     WORK_HOME="$work" OPENROAD_EXE="$(command -v laypnr)" NUM_CORES="$cores"
-    POST_SYNTH_TCL="$root/tools/pnr_align.tcl")
+    POST_SYNTH_TCL="$root/tools/pnr_align.tcl" POST_DETAIL_ROUTE_TCL="$root/tools/pnr_route.tcl")
   if ! { "${flow[@]}" do-yosys &&
     "${flow[@]}" -o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc" finish; } > "$work/flow.log" 2>&1; then
     tail -30 "$work/flow.log"
