@@ -34,7 +34,8 @@ Every ``pass`` line of ``dv/tests.list`` is run with its own plusargs and its se
 random numbers from one seed, so a random test runs other configurations and data here than in ``make test``.
 Lines marked ``xfail`` are not run, and ``dv/coverage/skip.txt`` lists the lines left out with their reasons.
 At present these are the six random-start lines, because Verilator's random reset reaches the testbench as
-well as the design and has no form that starts the design alone.
+well as the design and has no form that starts the design alone, and the register header and model self-test
+lines, which instantiate no RTL.
 
 Verilator places a line point on each run of procedural statements and a point on each arm of an ``if``, a
 ``case`` and a conditional operator, including the conditional operators of continuous assignments. The report
@@ -76,9 +77,9 @@ range with its first source line. A listed range that no longer holds a coverage
 Results
 -------
 
-Measured with ``make coverage`` on 64 runs (every pass line but the six random-start lines). The run took
-200 s on 8 cores and 352 s on 2 cores from clean build folders, and the target passed. A rerun with
-unchanged sources reuses the builds and takes under a minute.
+Measured with ``make coverage`` on 90 runs (every pass line but the six random-start lines and the two lines
+that instantiate no RTL). The run took 152 s within a ``make ci`` on 8 cores from clean build folders, and the
+target passed. A rerun with unchanged sources reuses the builds and takes under a minute.
 
 .. list-table::
    :header-rows: 1
@@ -90,7 +91,7 @@ unchanged sources reuses the builds and takes under a minute.
    * - Control (``cfi_ctrl``, ``cfi_ctrl_coef``)
      - 180 of 180
      - 83 of 83
-     - 0
+     - 12
    * - Ingest
      - 130 of 130
      - 57 of 57
@@ -98,10 +99,10 @@ unchanged sources reuses the builds and takes under a minute.
    * - Corner turn
      - 116 of 116
      - 34 of 34
-     - 11
+     - 52
    * - Wall filter (``cfi_wall_filter``, ``cfi_wf_*``)
-     - 213 of 213
-     - 68 of 68
+     - 212 of 212
+     - 66 of 66
      - 8
    * - Autocorrelation
      - 70 of 70
@@ -120,20 +121,20 @@ unchanged sources reuses the builds and takes under a minute.
      - 54 of 54
      - 0
    * - Writer (``cfi_axi_writer``, ``cfi_aw_planner``)
-     - 154 of 154
+     - 164 of 164
      - 76 of 76
-     - 23
-   * - Shared (``cfi_fifo``, ``cfi_skid``, ``cfi_sram_1p``, ``cfi_out_stage``)
-     - 57 of 57
-     - 32 of 32
+     - 91
+   * - Shared (``cfi_fifo``, ``cfi_skid``, ``cfi_sram_1p``, ``cfi_sram_1r1w``, ``cfi_out_stage``)
+     - 63 of 63
+     - 36 of 36
      - 2
    * - Total
-     - 1,496 of 1,496 (100%)
-     - 564 of 564 (100%)
-     - 57
+     - 1,511 of 1,511 (100%)
+     - 566 of 566 (100%)
+     - 178
    * - Total before exclusions
-     - 1,552 of 1,553 (99.9%)
-     - 589 of 590 (99.8%)
+     - 1,678 of 1,689 (99.3%)
+     - 633 of 641 (98.8%)
      -
 
 .. list-table::
