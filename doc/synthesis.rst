@@ -62,3 +62,165 @@ An earlier run of the same target missed the clock by 291 ps in the wall filter'
 autocorrelation products, and then by 74 ps from the APB address to the counters. The sums were split into
 short carry segments, the basis rows were registered inside the filter, and the APB address is now registered in
 the setup phase.
+
+Layout
+======
+
+The block is too large to be laid out whole, so ``make pnr`` lays it out unit by unit, from one flow
+configuration (``syn/config.mk``) and the constraints above. Every unit of the chain is laid out at full size,
+with all of its logic and memory macros. Each unit is synthesized alone and then placed, routed and timed by
+the stock OpenROAD flow scripts on ASAP7. Timing is signed off on the extracted routed layout at the slow corner
+(WC, SS libraries at 0.63 V and 100 °C) and at the fast corner (BC, FF libraries at 0.77 V and 25 °C), both at
+2,778 ps. ``make pnr UNITS=cfi_estimator`` lays out the named units again.
+
+The port delays are set on a virtual clock of the same period. A unit port faces a register of the
+neighbouring unit on the same clock tree, so layout gives that clock the latency of the tree. Every data port
+and the reset input have a minimum delay of 20 ps and a maximum delay of 556 ps. The false path from
+``rst_ni`` holds only until placement has buffered the reset net. From clock tree synthesis on, the recovery
+and removal checks of every reset flop are timed. It is the only timing exception. Hold is repaired with
+10 ps in hand after clock tree synthesis and global routing, with no cap on the number of hold buffers, and
+again with 5 ps in hand on the extracted layout after detailed routing, which alone took up to 44 ps of hold
+slack at the data pins of macros.
+
+The target fails if a routed netlist, DEF or GDS is missing, a report line is not understood, a port has no
+delay or an endpoint is unconstrained, a signal net has no wire, the router or the final design-rule check
+finds a violation, the reset is not timed, the macro count differs from the budget, or a setup or hold slack at
+either corner is negative.
+
+The figures below were measured by ``make pnr`` on the RTL as committed. Cells after layout include the clock
+tree, the port buffers and the hold buffers, but no filler, tap or decap cells. Hold buffers are counted
+separately as well. Area counts those cells and the macros. Slack is in picoseconds.
+
+.. list-table:: Layout of each unit
+   :header-rows: 1
+
+   * - Unit
+     - Cells after synthesis
+     - Cells after layout
+     - Hold buffers
+     - Area (µm²)
+     - Macros
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - DRC violations
+     - Routed nets
+   * - Control
+     - 4,170
+     - 9,436
+     - 4,332
+     - 1,986
+     - 4
+     - 924
+     - 42
+     - 1,215
+     - 7
+     - 0
+     - 9,757 of 9,757
+   * - Ingest
+     - 2,064
+     - 4,464
+     - 1,631
+     - 541
+     - 0
+     - 1,350
+     - 15
+     - 1,461
+     - 10
+     - 0
+     - 4,891 of 4,891
+   * - Corner turn
+     - 10,150
+     - 22,916
+     - 10,037
+     - 111,004
+     - 32
+     - 504
+     - 12
+     - 974
+     - 9
+     - 0
+     - 24,188 of 24,188
+   * - Wall filter
+     - 95,063
+     - 116,245
+     - 20,079
+     - 14,511
+     - 0
+     - 1,587
+     - 34
+     - 1,790
+     - 6
+     - 0
+     - 121,703 of 121,703
+   * - Autocorrelation
+     - 47,425
+     - 55,918
+     - 7,715
+     - 6,809
+     - 0
+     - 1,653
+     - 20
+     - 1,825
+     - 9
+     - 0
+     - 58,418 of 58,418
+   * - Spatial averaging
+     - 46,251
+     - 75,889
+     - 24,665
+     - 31,996
+     - 8
+     - 1,568
+     - 26
+     - 1,761
+     - 7
+     - 0
+     - 78,340 of 78,340
+   * - Estimator
+     - 21,415
+     - 32,977
+     - 10,737
+     - 4,098
+     - 0
+     - 1,501
+     - 23
+     - 1,798
+     - 8
+     - 0
+     - 33,577 of 33,577
+   * - Post-processing
+     - 7,987
+     - 13,842
+     - 4,972
+     - 8,427
+     - 2
+     - 1,495
+     - 48
+     - 1,771
+     - 10
+     - 0
+     - 14,154 of 14,154
+   * - AXI writer
+     - 24,734
+     - 36,338
+     - 9,818
+     - 4,811
+     - 0
+     - 1,530
+     - 20
+     - 1,767
+     - 7
+     - 0
+     - 36,489 of 36,489
+
+Every unit meets setup and hold at both corners, with every net routed and no design-rule violation. The
+smallest setup slack, 504 ps, is on the combinational path of the corner turn from ``desc_valid_i`` to
+``desc_ready_o``. There the port clock leaves at the latest arrival of the tree (459 ps) and is captured at the
+earliest (232 ps). Hold at the fast corner ends near the repair margin, as expected. Hold buffers make up
+from a seventh (autocorrelation) to nearly half (control) of the cells after layout, because the 50 ps clock
+uncertainty holds for hold checks as well as for setup.
+
+The routed netlist and DEF of each unit are ``build/pnr/<unit>/results/asap7/<unit>/base/6_final.v`` and
+``6_final.def``, beside the GDS and the flow's reports in ``build/pnr/<unit>/reports``.
