@@ -59,5 +59,6 @@ module cfi_fifo #(
 
   `CFI_ASSERT(FifoNoOverflow, push_i |-> !full_o || pop_i)
   `CFI_ASSERT(FifoNoUnderflow, pop_i |-> !empty_o)
+  `CFI_ASSERT(FifoPointersInRange, (32'(rd_ptr_q) < Depth) && (32'(wr_ptr_q) < Depth))
 
 endmodule
