@@ -3,11 +3,13 @@ Synthesis
 
 The whole block is synthesized at the ASAP7 slow corner (RVT cells, SS libraries) against ``syn/cfi.sdc``,
 which sets a 2,778 ps clock with 50 ps of uncertainty and input and output delays of a fifth of the period
-on every data port. The memory macros enter as Liberty cells through the RAM wrappers. The reset input is a
-false path before layout because its net is still unbuffered, and that is the only timing exception.
+on every data port, on a virtual clock of the same period. The memory macros enter as Liberty cells through the
+RAM wrappers. The reset input is a false path until placement has buffered its net, and that is the only
+timing exception.
 
-The figures below were measured by ``make synth`` on the RTL as committed. They come from the synthesis tool's
-own timing with its wire estimate. Hold was not timed, and no layout has been run.
+The figures below were measured by ``make synth`` on the RTL as committed, after the filter output was widened
+to s18.12 and the sums to 67 and 73 bits. They come from the synthesis tool's own timing with its wire
+estimate. Hold is timed only after layout (see Layout).
 
 .. list-table:: Totals
    :header-rows: 1
@@ -15,11 +17,11 @@ own timing with its wire estimate. Hold was not timed, and no layout has been ru
    * - Quantity
      - Value
    * - Cells
-     - 196,026, of which 40,671 are registers
+     - 220,698, of which 45,307 are registers
    * - Area
-     - 165,111 µm², macros included
+     - 169,094 µm², macros included
    * - Worst setup slack
-     - +1,293 ps (no failing endpoint)
+     - +1,328 ps, ``penable_i`` to ``prdata_o`` (no failing endpoint)
    * - Macros
      - 34 fakeram7_2048x39 (corner-turn banks and post-processing buffer), 8 fakeram7_256x256 (averaging line
        buffer), 4 fakeregfile_64x64 (coefficient store)
@@ -31,37 +33,38 @@ own timing with its wire estimate. Hold was not timed, and no layout has been ru
      - Slack (ps)
      - Path
    * - Control
-     - 1,387
-     - ``psel_i`` to a counter register
+     - 1,459
+     - ``penable_i`` to a counter register
    * - Ingest
-     - 1,293
-     - ``s_axis_tuser_i[1]`` to the registered TREADY
+     - 1,490
+     - ``s_axis_tvalid_i`` to the gate counter
    * - Corner turn
-     - 1,747
-     - output queue pointer to the context queue count
+     - 1,557
+     - port write enable to a bank's registered read row
    * - Wall filter
-     - 1,679
-     - registered basis row to a subtraction multiplier stage
+     - 1,579
+     - registered basis row to a projection multiplier stage
    * - Autocorrelation
-     - 1,760
+     - 1,596
      - operand register to a product stage
    * - Spatial averaging
-     - 1,686
-     - input buffer to the axial running sum
+     - 1,617
+     - credit count to the leaving tap of the axial running sum
    * - Estimator
-     - 1,687
+     - 1,628
      - reciprocal to the variance product
    * - Post-processing
-     - 1,796
-     - descriptor state to the input buffer
+     - 1,695
+     - context write pointer to the input buffer
    * - AXI writer
-     - 1,497
-     - ``m_axi_wready_i`` to the data buffer count
+     - 1,570
+     - ``m_axi_wready_i`` to the W data register
 
-An earlier run of the same target missed the clock by 291 ps in the wall filter's subtraction sums and the
+Earlier runs of the same target missed the clock by 291 ps in the wall filter's subtraction sums and the
 autocorrelation products, and then by 74 ps from the APB address to the counters. The sums were split into
-short carry segments, the basis rows were registered inside the filter, and the APB address is now registered in
-the setup phase.
+short carry segments, the basis rows were registered inside the filter, and the APB address is registered
+before the access phase decodes it. The widening of the filter output added no failing path, because the wider products
+are cut into wider or more pieces and the wider sums are split near their middle.
 
 Layout
 ======
