@@ -42,6 +42,7 @@ precision-study:
 # layout of each unit, or of those named by UNITS
 pnr:
 	bash tools/pnr.sh $(UNITS)
+	$(MAKE) netcheck
 
 # routed netlist of each unit against its RTL, then the block's netlist in the simulator
 NETCHECK_UNITS = $(or $(UNITS),cfi_ctrl cfi_ingest cfi_corner_turn cfi_wall_filter cfi_autocorr \
