@@ -187,7 +187,7 @@ The stream has no TLAST, TKEEP, TSTRB or TID.
    * - ``pslverr_o``
      - out
      - 1
-     - Error response, see the register map
+     - Error response, see the register map. Low outside access phases and in reset
 
 Acquisition model
 -----------------
