@@ -96,6 +96,11 @@ Its known issues are listed below. None of them is a missing feature, a data cor
   paths between units are checked by those budgets and not on one layout of the whole block. Hold buffers are
   14 % to 46 % of each unit's cells, because the 50 ps clock uncertainty applies to hold as well. DRC is the
   router's own check, and no separate ASAP7 sign-off deck was run.
+- Equivalence is proved unit by unit, so the wiring between units in `cfi_top` is checked only by the gate-level
+  run of `top_smoke` on the synthesized block, which has no timing. The proofs take every power-up of the
+  netlist against some power-up of the RTL after one reset cycle (the stricter reset mode gave no answer on the
+  wall filter in 20 minutes), and in five units they let an unknown of the RTL, such as a read past the end of a
+  fifo whose depth is not a power of two, take any value.
 - The writer's burst-order and record-order proofs are bounded (20 and 14 cycles), which reaches only the first
   bursts after reset, and its progress proof bounds only the writer's own start latency, not the wait for B
   responses at the outstanding limit. The corner-turn proofs run at group sizes of 4 to 8 samples and prove the
