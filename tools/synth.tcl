@@ -3,37 +3,8 @@ set out [lindex $argv 0]
 set threads [lindex $argv 1]
 file mkdir $out
 
-set nldm $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
-set libs [list \
-  $nldm/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
-  $nldm/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
-  $nldm/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
-  $nldm/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
-  $nldm/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz]
-foreach macro {fakeram7_2048x39 fakeram7_256x256 fakeregfile_64x64} {
-  lappend libs $nldm/$macro.lib
-}
-
-set_thread_count $threads
-foreach lib $libs {
-  read_liberty $lib
-}
-set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
-
-set sources {}
-set list_file [open rtl/cfi.f]
-foreach line [split [read $list_file] "\n"] {
-  set line [string trim $line]
-  if {$line eq "" || [string match "#*" $line] || [string match "+incdir*" $line]} {
-    continue
-  }
-  lappend sources $line
-}
-close $list_file
-
-read_rtl -top cfi_top -include rtl {*}$sources
-set_design_rules -same_polarity
-read_sdc syn/cfi.sdc
+source [file join [file dirname [info script]] synth_read.tcl]
+cfi_read_design cfi_top $threads 0
 synthesize -effort high -goal speed
 
 report_cell_usage > $out/cells.rpt
