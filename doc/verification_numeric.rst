@@ -72,7 +72,7 @@ watchdog of cycles without output.
        octants in turn with a random exponent, edge values (axes, diagonals, the negative real axis,
        R0 = \|R1\|, R0 = 0, the smallest nonzero R1, the most negative components), every 16-bit mantissa once
        as X and once as the mantissa of R0, X = 65,535 with every Y up to X (every ratio q but one), and
-       60,000 random R1 of random width up to 59 bits. Every reciprocal, logarithm, arctangent and square-root
+       60,000 random R1 of random width up to 72 bits. Every reciprocal, logarithm, arctangent and square-root
        interpolation input is reached, which the 9-bit sweep alone does not do. R0 is at least \|R1\| in exact
        arithmetic. Lines of 64 beats, each with a
        random E, and a token after some lines. Then 2,000 inputs with R0 below \|R1\| (R0 = 0 in a quarter of
