@@ -467,6 +467,15 @@ module cfi_ctrl
   logic [NumCounters-1:0] port_event;
   logic [NumCounters-1:0] port_clear;
   logic [NumCounters-1:0] port_read;
+  logic past_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      past_valid_q <= 1'b0;
+    end else begin
+      past_valid_q <= 1'b1;
+    end
+  end
 
   assign port_event = {
     axi_error_i, flash_line_i, frame_done_i, beat_discarded_i, group_dropped_i, group_accepted_i
@@ -483,7 +492,6 @@ module cfi_ctrl
     assign value = counter_q[c];
 
     // previous cycle, held in flops so that simulation and proof read the same values
-    logic past_valid_q;
     logic past_clear_q;
     logic past_event_q;
     logic [CounterW-1:0] past_value_q;
@@ -495,12 +503,10 @@ module cfi_ctrl
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        past_valid_q <= 1'b0;
         past_clear_q <= 1'b0;
         past_event_q <= 1'b0;
         past_value_q <= '0;
       end else begin
-        past_valid_q <= 1'b1;
         past_clear_q <= port_clear[c];
         past_event_q <= port_event[c];
         past_value_q <= value;
