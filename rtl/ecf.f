@@ -1,0 +1,17 @@
++incdir+rtl
+rtl/cfi_ecf_pkg.sv
+rtl/cfi_skid.sv
+rtl/cfi_fifo.sv
+rtl/cfi_sram_1p.sv
+rtl/cfi_sram_1r1w.sv
+rtl/cfi_ecf_ctrl.sv
+rtl/cfi_ecf_ingest.sv
+rtl/cfi_ecf_corner_turn.sv
+rtl/cfi_ecf_correlator.sv
+rtl/cfi_ecf_block_store.sv
+rtl/cfi_ecf_rsqrt.sv
+rtl/cfi_ecf_jacobi.sv
+rtl/cfi_ecf_solver.sv
+rtl/cfi_ecf_filter.sv
+rtl/cfi_ecf_output.sv
+rtl/cfi_ecf_top.sv
