@@ -5,6 +5,9 @@ include tools/tools.mk
 
 RTL_F := rtl/cfi.f
 TOP := cfi_top
+ECF_F := rtl/ecf.f
+ECF_TOP := cfi_ecf_top
+TEST_LISTS := dv/tests.list:$(RTL_F):$(TOP) dv/ecf/tests.list:$(ECF_F):$(ECF_TOP)
 
 .PHONY: ci lint test elab tables cases precision-study synth pnr atan-bound formal clean mutants
 
@@ -15,12 +18,17 @@ lint:
 	verilator --lint-only -Wall -Wno-fatal --top-module $(TOP) rtl/lint.vlt -f $(RTL_F) -f dv/macros.f 2>&1 | tee build/lint.log
 	! grep -q '%Warning\|%Error' build/lint.log
 	slang --top $(TOP) -f $(RTL_F) -f dv/macros.f --lint-only
+	verilator --lint-only -Wall -Wno-fatal --top-module $(ECF_TOP) rtl/lint.vlt -f $(ECF_F) -f dv/macros.f 2>&1 \
+	  | tee build/lint_ecf.log
+	! grep -q '%Warning\|%Error' build/lint_ecf.log
+	slang --top $(ECF_TOP) -f $(ECF_F) -f dv/macros.f --lint-only
 
 test:
-	$(RUN_TESTS) dv/tests.list '$(TESTS)'
+	$(RUN_TESTS) '$(TESTS)' $(TEST_LISTS)
 
 elab:
-	$(ELAB)
+	$(ELAB) $(TOP) $(RTL_F)
+	$(ELAB) $(ECF_TOP) $(ECF_F)
 
 tables:
 	python3 rtl/gen_est_tables.py > rtl/cfi_est_tables_pkg.sv
