@@ -1,0 +1,56 @@
+Eigenvector clutter filter design review
+========================================
+
+The plan of the eigenvector clutter filter was reviewed once before design work, by a reviewer who had only
+the requirements and the plan and who worked concrete cases through it. Each finding below was shown with a
+failing case, and its fix went into the plan before the RTL was written. The budgets were recomputed without a
+fault: exact correlation sums fit 44-bit parts and the trace 46 bits, the accumulators are about 46,500 flops,
+the block store's peak is S + T ≤ 2S while T ≤ S, and eight iterations at N = 32, K = 8 are about 107,000
+complex multiply-accumulates, so at least 13 lanes are needed and 32 lanes leave room for the Rayleigh-Ritz
+step. Every finding has a test that covers it, a line of ``dv/ecf/tests.list`` run under ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - N = 32, P = 512, rank-8 clutter 30 to 60 dB above the blood, k = 6, I = 4 from a polynomial start
+       basis. Without a Rayleigh-Ritz step the first k columns converge only at the ratio of the k-th to the
+       (k+1)-th eigenvalue, and in double precision 19 of 20 blocks miss 99 % of pixels within 1 dB of the
+       exact filter, whatever K is.
+     - High
+     - After the last iteration H = V^H C V is diagonalized by cyclic Jacobi rotations, V is rotated and
+       sorted by Ritz value, and the rank rule works on the sorted values with k at most K - 2.
+     - ``ecf_exact_n32_k8_r8``, ``ecf_exact_n8_k6_r6``
+   * - The stream ends after a block, or ENABLE is cleared after it. If C passed to the solver only when the
+       next block restarts the correlator, that block would never be solved, output or reported done, a late
+       next block would add its gap to the latency, and lowering N from 32 to 16 would never restart columns
+       16 to 31.
+     - High
+     - Each column is copied to the solver and cleared as it takes its last product, on sample m of the
+       block's own last pixel. The correlator waits there while the solver holds its store.
+     - ``ecf_single_block``, ``ecf_lower_n``, ``ecf_latency_gap``
+   * - Warm start with N and K unchanged after a reset in mid-traffic or at power-up. The first block would
+       start from the previous result in datapath state that is not reset, unknown at gate level and
+       seed-dependent from a random start state.
+     - High
+     - A warm-valid flag, cleared by reset and while ENABLE is 0, set when a basis is published. A warm start
+       also needs the previous block to have had the same N, K and start mode.
+     - ``ecf_reset_warm_random_init``
+   * - P = 64, N = 8, frame 7 carries 65 beats. The writer has released the bank after beat 512, and beat 513
+       would make the block a frame longer than P to be dropped, while the reader already outputs it.
+     - Medium
+     - A block ends with its P·N-th beat. Later beats up to the next block start are stray, discarded and
+       counted, and the block before them is output.
+     - ``ecf_last_frame_long_1``, ``ecf_last_frame_long_many``, ``ecf_middle_frame_long``
+   * - An all-zero block in adaptive rank with K = 8. The trace is zero, so the floor is zero, a squared norm
+       of zero is not below it, the reciprocal square root of zero is taken, and every Ritz value of zero
+       passes the rank test, so rank 8 would be reported. The block exponent of C = 0 was undefined.
+     - Medium
+     - A column is zeroed when its squared norm is at or below the floor, a zero trace forces k = 0, and the
+       exponent of C = 0 is defined as 0.
+     - ``ecf_zero_block_fixed``, ``ecf_zero_block_adaptive``, ``ecf_one_sample_fixed``,
+       ``ecf_one_sample_adaptive``
