@@ -1,10 +1,16 @@
-# words: output folder, thread count
+# words: output folder, thread count, and for another block its top and file list
 set out [lindex $argv 0]
 set threads [lindex $argv 1]
+set top [lindex $argv 2]
+set list [lindex $argv 3]
+if {$top eq ""} {
+  set top cfi_top
+  set list rtl/cfi.f
+}
 file mkdir $out
 
 source [file join [file dirname [info script]] synth_read.tcl]
-cfi_read_design cfi_top $threads 0
+cfi_read_design $top $threads 0 $list
 synthesize -effort high -goal speed
 
 report_cell_usage > $out/cells.rpt
@@ -18,7 +24,11 @@ report_checks -path_delay max -group_path_count 2000 -slack_max 0 -format end >>
 report_checks -path_delay max -path_count 5 > $out/paths.rpt
 
 # worst path ending in each unit
-set units {u_ctrl u_ingest u_corner_turn u_wall_filter u_autocorr u_spatial_avg u_estimator u_postproc u_axi_writer}
+if {$top eq "cfi_top"} {
+  set units {u_ctrl u_ingest u_corner_turn u_wall_filter u_autocorr u_spatial_avg u_estimator u_postproc u_axi_writer}
+} else {
+  set units {u_ctrl u_ingest u_corner_turn u_correlator u_block_store u_solver u_filter u_output}
+}
 set unit_report [open $out/units.rpt w]
 close $unit_report
 foreach unit $units {
@@ -27,4 +37,4 @@ foreach unit $units {
   close $unit_report
   report_checks -path_delay max -to [get_pins -hierarchical $unit.*/D] -format end >> $out/units.rpt
 }
-write_netlist $out/cfi_top.v
+write_netlist $out/$top.v

@@ -1,5 +1,5 @@
-# reads the slow-corner libraries, the RTL of rtl/cfi.f with the given top, and the constraints
-proc cfi_read_design {top threads read_lefs} {
+# reads the slow-corner libraries, the RTL of the given file list with the given top, and the constraints
+proc cfi_read_design {top threads read_lefs {list rtl/cfi.f}} {
   set platform $::env(FLOW_HOME)/platforms/asap7
   set nldm $platform/lib/NLDM
   set macros {fakeram7_2048x39 fakeram7_256x256 fakeregfile_64x64}
@@ -27,7 +27,7 @@ proc cfi_read_design {top threads read_lefs} {
   set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 
   set sources {}
-  set list_file [open rtl/cfi.f]
+  set list_file [open $list]
   foreach line [split [read $list_file] "\n"] {
     set line [string trim $line]
     if {$line eq "" || [string match "#*" $line] || [string match "+incdir*" $line]} {
