@@ -7,6 +7,7 @@ rtl/cfi_sram_1r1w.sv
 rtl/cfi_ecf_ctrl.sv
 rtl/cfi_ecf_ingest.sv
 rtl/cfi_ecf_corner_turn.sv
+rtl/cfi_ecf_corr_lane.sv
 rtl/cfi_ecf_correlator.sv
 rtl/cfi_ecf_block_store.sv
 rtl/cfi_ecf_rsqrt.sv
