@@ -9,6 +9,7 @@ rtl/cfi_ecf_ingest.sv
 rtl/cfi_ecf_corner_turn.sv
 rtl/cfi_ecf_corr_lane.sv
 rtl/cfi_ecf_correlator.sv
+rtl/cfi_ecf_bs_out_buffer.sv
 rtl/cfi_ecf_block_store.sv
 rtl/cfi_ecf_rsqrt.sv
 rtl/cfi_ecf_jacobi.sv
