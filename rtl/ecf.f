@@ -14,6 +14,11 @@ rtl/cfi_ecf_block_store.sv
 rtl/cfi_ecf_rsqrt.sv
 rtl/cfi_ecf_jacobi.sv
 rtl/cfi_ecf_solver.sv
+rtl/cfi_ecf_flt_mult.sv
+rtl/cfi_ecf_flt_proj.sv
+rtl/cfi_ecf_flt_sub.sv
+rtl/cfi_ecf_flt_out.sv
+rtl/cfi_ecf_flt_check.sv
 rtl/cfi_ecf_filter.sv
 rtl/cfi_ecf_output.sv
 rtl/cfi_ecf_top.sv
