@@ -69,7 +69,7 @@ module cfi_ecf_top
   logic [BankAddrW-1:0] ct_write_addr;
   cfi_ecf_iq_t ct_write_data;
   logic ct_write_release;
-  logic ct_write_ready;
+  logic [1:0] ct_write_ready;
   logic desc_valid;
   logic desc_ready;
   cfi_ecf_desc_t desc;

@@ -4,6 +4,7 @@ rtl/cfi_skid.sv
 rtl/cfi_fifo.sv
 rtl/cfi_sram_1p.sv
 rtl/cfi_sram_1r1w.sv
+rtl/cfi_ecf_ctrl_start.sv
 rtl/cfi_ecf_ctrl.sv
 rtl/cfi_ecf_ingest.sv
 rtl/cfi_ecf_corner_turn.sv
