@@ -1,0 +1,1 @@
+dv/ecf/numpy/tb_ecf_accuracy.sv
