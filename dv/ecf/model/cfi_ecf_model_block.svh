@@ -1,0 +1,57 @@
+// one way a block can come out, with the solver state it leaves behind
+class cfi_ecf_block_result;
+
+  bit started_warm;
+  int rank;
+  cfi_ecf_status_t status;
+  logic [RitzW-1:0] ritz[VectorsMax];
+  logic [BasisRowW-1:0] basis_rows[FramesMax];
+  cfi_ecf_out_beat_t beats[];
+  bit saturated[];
+  cfi_ecf_solver_model solver_after;
+
+endclass
+
+// a complete block on its way to the output
+class cfi_ecf_exp_block;
+
+  int index;
+  cfi_ecf_cfg_t cfg;
+  int xi[];
+  int xq[];
+  logic [StartRowW-1:0] start_rows[FramesMax];
+  bit start_known;
+
+  // edges of its last input beat, its first and last output beats (-1 until seen)
+  longint complete_cycle;
+  longint first_out_cycle;
+  longint last_out_cycle;
+
+  // candidates; two while the warm-start decision is open, narrowed by the beats seen
+  bit computed;
+  bit data_known;
+  cfi_ecf_block_result results[$];
+  int taken;
+
+  function new(int index, cfi_ecf_cfg_t cfg, longint complete_cycle);
+    this.index = index;
+    this.cfg = cfg;
+    this.complete_cycle = complete_cycle;
+    first_out_cycle = -1;
+    last_out_cycle = -1;
+    computed = 0;
+    data_known = 1;
+    taken = 0;
+    start_known = 1;
+  endfunction
+
+  function int beats_total();
+    return int'(cfg.frames) * int'(cfg.pixels);
+  endfunction
+
+  // the beat expected at position, from the first candidate
+  function cfi_ecf_out_beat_t expected(int position);
+    return results[0].beats[position];
+  endfunction
+
+endclass
