@@ -91,7 +91,7 @@ module cfi_ecf_correlator
   logic [Stages:1] copy_q;
   logic [Stages:1] final_q;
   cfi_ecf_iq_t sample_q;
-  cfi_ecf_cfg_t final_cfg_q;
+  cfi_ecf_cfg_t handover_cfg_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -113,8 +113,8 @@ module cfi_ecf_correlator
     if (accept) begin
       sample_q <= in_beat.iq;
     end
-    if (accept && last_pixel_q && frame_last) begin
-      final_cfg_q <= in_beat.cfg;
+    if (accept && last_pixel_q && (frame_q == '0)) begin
+      handover_cfg_q <= in_beat.cfg;
     end
   end
 
@@ -198,7 +198,7 @@ module cfi_ecf_correlator
     end
     if (valid_q[Stages] && final_q[Stages]) begin
       col_trace_o <= trace_sum;
-      col_cfg_o   <= final_cfg_q;
+      col_cfg_o   <= handover_cfg_q;
     end
   end
 
@@ -241,8 +241,9 @@ module cfi_ecf_correlator
   end
 
   `CFI_ASSERT(ColumnOrder, col_write_o |-> (col_index_o == expected_col_q))
-  `CFI_ASSERT(ColumnLast,
-              col_write_o |-> (col_last_o == (col_index_o == FrameIdxW'(col_cfg_o.frames - 1'b1))))
+  `CFI_ASSERT(
+      ColumnLast,
+      col_write_o |-> (col_last_o == (col_index_o == FrameIdxW'(handover_cfg_q.frames - 1'b1))))
   `CFI_ASSERT(ColumnLastWrite, col_last_o |-> col_write_o)
   `CFI_ASSERT(ColumnStoreFree, col_write_o |-> store_free_i)
   `CFI_ASSERT(LastPixelStoreFree, (accept && last_pixel_q && (frame_q == '0)) |-> store_free_i)

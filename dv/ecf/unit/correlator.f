@@ -1,0 +1,2 @@
++incdir+dv/unit
+dv/ecf/unit/tb_correlator.sv
