@@ -12,6 +12,7 @@ rtl/cfi_ecf_corr_lane.sv
 rtl/cfi_ecf_correlator.sv
 rtl/cfi_ecf_bs_out_buffer.sv
 rtl/cfi_ecf_block_store.sv
+rtl/cfi_ecf_rsqrt_table_pkg.sv
 rtl/cfi_ecf_rsqrt.sv
 rtl/cfi_ecf_jacobi.sv
 rtl/cfi_ecf_solver.sv
