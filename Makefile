@@ -9,7 +9,7 @@ ECF_F := rtl/ecf.f
 ECF_TOP := cfi_ecf_top
 TEST_LISTS := dv/tests.list:$(RTL_F):$(TOP) dv/ecf/tests.list:$(ECF_F):$(ECF_TOP)
 
-.PHONY: ci lint test elab tables cases precision-study synth pnr atan-bound formal clean mutants
+.PHONY: ci lint test elab tables cases precision-study synth synth-cfi synth-ecf pnr atan-bound formal clean mutants
 
 ci: lint elab formal coverage mutants test
 
@@ -33,13 +33,20 @@ elab:
 tables:
 	python3 rtl/gen_est_tables.py > rtl/cfi_est_tables_pkg.sv
 
-synth:
-	mkdir -p build/synth
-	$(SYNTH_RUN) build/synth $$(nproc) > build/synth/synth.log 2>&1 || { tail -20 build/synth/synth.log; exit 1; }
-	cat build/synth/area.rpt
-	head -3 build/synth/timing.rpt
-	cat build/synth/units.rpt
-	grep -c '^Endpoint' build/synth/timing.rpt || true
+synth: synth-cfi synth-ecf
+
+# one block's synthesis at the slow corner: reports in build/synth (color flow) or build/synth_ecf
+synth-cfi: SYNTH_OUT = build/synth
+synth-ecf: SYNTH_OUT = build/synth_ecf
+synth-ecf: SYNTH_BLOCK = $(ECF_TOP) $(ECF_F)
+synth-cfi synth-ecf:
+	mkdir -p $(SYNTH_OUT)
+	$(SYNTH_RUN) $(SYNTH_OUT) $$(nproc) $(SYNTH_BLOCK) > $(SYNTH_OUT)/synth.log 2>&1 \
+	  || { tail -20 $(SYNTH_OUT)/synth.log; exit 1; }
+	cat $(SYNTH_OUT)/area.rpt
+	head -3 $(SYNTH_OUT)/timing.rpt
+	cat $(SYNTH_OUT)/units.rpt
+	grep -c '^Endpoint' $(SYNTH_OUT)/timing.rpt || true
 
 cases:
 	python3 dv/numpy/clutter_cases.py
@@ -81,7 +88,8 @@ formal:
 
 .PHONY: coverage
 coverage:
-	bash dv/coverage/run.sh
+	bash dv/coverage/run.sh cfi
+	bash dv/coverage/run.sh ecf
 
 mutants:
 	python3 dv/mutants/run.py
