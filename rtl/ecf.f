@@ -15,6 +15,11 @@ rtl/cfi_ecf_block_store.sv
 rtl/cfi_ecf_rsqrt_table_pkg.sv
 rtl/cfi_ecf_rsqrt.sv
 rtl/cfi_ecf_jacobi.sv
+rtl/cfi_ecf_sv_pkg.sv
+rtl/cfi_ecf_sv_cstore.sv
+rtl/cfi_ecf_sv_lane.sv
+rtl/cfi_ecf_sv_tree.sv
+rtl/cfi_ecf_sv_seq.sv
 rtl/cfi_ecf_solver.sv
 rtl/cfi_ecf_flt_mult.sv
 rtl/cfi_ecf_flt_proj.sv

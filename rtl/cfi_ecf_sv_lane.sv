@@ -1,0 +1,359 @@
+`include "cfi_assert.svh"
+
+module cfi_ecf_sv_lane
+  import cfi_ecf_pkg::*;
+  import cfi_ecf_sv_pkg::*;
+#(
+    parameter int unsigned Lane = 0
+) (
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    input  cfi_ecf_sv_op_t                     op2_i,
+    input  cfi_ecf_sv_op_t                     op3_i,
+    input  cfi_ecf_sv_op_t                     op5_i,
+    input  cfi_ecf_sv_op_t                     op6_i,
+    input  cfi_ecf_sv_op_t                     op7_i,
+    input  cfi_ecf_sv_op_t                     op10_i,
+    input  cfi_ecf_sv_opa_t                    bcast_a_i,
+    input  cfi_ecf_sv_opb_t                    bcast_b_i,
+    input  cfi_ecf_sv_cn_t                     cn_i,
+    input  cfi_ecf_sv_shift_t                  shift_i,
+    input  logic                               zero_i,
+    input  logic                               work_load_i,
+    input  logic              [VectorIdxW-1:0] work_col_i,
+    input  logic                               v_clear_i,
+    input  logic                               row_write_i,
+    input  cfi_ecf_sv_vec_t   [VectorsMax-1:0] row_data_i,
+    input  logic              [VectorsMax-1:0] row_keep_i,
+    output cfi_ecf_sv_prod_t                   prod_o,
+    output logic              [      AccW-1:0] mag_o,
+    output cfi_ecf_sv_vec_t   [VectorsMax-1:0] v_row_o,
+    output cfi_ecf_sv_wide_t  [VectorsMax-1:0] w_row_o
+);
+
+  localparam int unsigned RoundW = ShiftW;
+
+  typedef struct packed {
+    logic signed [PartHiW-1:0] hi;
+    logic signed [PartLoW-1:0] lo;
+  } part_t;
+
+  // lane registers
+  cfi_ecf_sv_vec_t [VectorsMax-1:0] v_q;
+  cfi_ecf_sv_wide_t [VectorsMax-1:0] w_q;
+  logic signed [WorkW-1:0] work_re_q;
+  logic signed [WorkW-1:0] work_im_q;
+
+  // pipeline registers
+  cfi_ecf_sv_opa_t a_q;
+  cfi_ecf_sv_opb_t b_q;
+  part_t rr_q;
+  part_t ii_q;
+  part_t ri_q;
+  part_t ir_q;
+  logic signed [RealProdW-1:0] rr_prod_q;
+  logic signed [RealProdW-1:0] ii_prod_q;
+  logic signed [RealProdW-1:0] ri_prod_q;
+  logic signed [RealProdW-1:0] ir_prod_q;
+  cfi_ecf_sv_prod_t prod_q;
+  cfi_ecf_sv_acc_t acc_q;
+  cfi_ecf_sv_acc_t hold_q;
+  logic signed [ShiftW-1:0] y_re_q;
+  logic signed [ShiftW-1:0] y_im_q;
+
+  function automatic cfi_ecf_sv_opa_t vec_to_a(cfi_ecf_sv_vec_t v);
+    cfi_ecf_sv_opa_t a;
+    a.re = OpAW'(v.re);
+    a.im = OpAW'(v.im);
+    return a;
+  endfunction
+
+  function automatic cfi_ecf_sv_opb_t vec_to_b(cfi_ecf_sv_vec_t v);
+    cfi_ecf_sv_opb_t b;
+    b.re = OpBW'(v.re);
+    b.im = OpBW'(v.im);
+    return b;
+  endfunction
+
+  function automatic part_t partial(logic signed [OpAW-1:0] a, logic signed [OpBW-1:0] b);
+    part_t p;
+    p.lo = a * $signed({1'b0, b[BLoW-1:0]});
+    p.hi = a * $signed(b[OpBW-1:BLoW]);
+    return p;
+  endfunction
+
+  function automatic logic signed [RealProdW-1:0] join_parts(part_t p);
+    return (RealProdW'(p.hi) <<< BLoW) + RealProdW'(p.lo);
+  endfunction
+
+  function automatic logic signed [RoundW-1:0] saturate(logic signed [RoundW-1:0] x,
+                                                        cfi_ecf_sv_sat_e sat);
+    int unsigned width;
+    logic signed [RoundW-1:0] high;
+    logic signed [RoundW-1:0] low;
+    case (sat)
+      SatVec:  width = VecW;
+      SatWork: width = WorkW;
+      default: width = ProdHW;
+    endcase
+    high = (RoundW'(1) <<< (width - 1)) - RoundW'(1);
+    low  = -(RoundW'(1) <<< (width - 1));
+    if (x > high) begin
+      return high;
+    end else if (x < low) begin
+      return low;
+    end
+    return x;
+  endfunction
+
+  // operand select
+  cfi_ecf_sv_opa_t a_d;
+  cfi_ecf_sv_opb_t b_d;
+  cfi_ecf_sv_opa_t work_a;
+
+  assign work_a.re = OpAW'(work_re_q);
+  assign work_a.im = OpAW'(work_im_q);
+
+  always_comb begin
+    a_d = work_a;
+    b_d = bcast_b_i;
+    unique case (op2_i.kind)
+      OpSub: begin
+        a_d = bcast_a_i;
+        b_d = vec_to_b(v_q[op2_i.index]);
+      end
+      OpDot: begin
+        b_d = vec_to_b(v_q[op2_i.index]);
+      end
+      OpNorm: begin
+        b_d.re = OpBW'(work_re_q);
+        b_d.im = OpBW'(work_im_q);
+      end
+      OpHDot: begin
+        a_d = vec_to_a(v_q[op2_i.index]);
+        b_d.re = w_q[op2_i.col].re;
+        b_d.im = w_q[op2_i.col].im;
+      end
+      OpRot: begin
+        a_d = vec_to_a(v_q[op2_i.index]);
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (op2_i.kind != OpNone) begin
+      a_q <= a_d;
+      b_q <= b_d;
+    end
+  end
+
+  // partial products
+  cfi_ecf_sv_opa_t a_use;
+
+  always_comb begin
+    a_use = a_q;
+    if (op3_i.kind == OpProd) begin
+      a_use.re = OpAW'(cn_i.re);
+      a_use.im = OpAW'(cn_i.im);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (op3_i.kind != OpNone) begin
+      rr_q <= partial(a_use.re, b_q.re);
+      ii_q <= partial(a_use.im, b_q.im);
+      ri_q <= partial(a_use.re, b_q.im);
+      ir_q <= partial(a_use.im, b_q.re);
+    end
+  end
+
+  // real products
+  cfi_ecf_sv_kind_e kind4_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kind4_q <= OpNone;
+    end else begin
+      kind4_q <= op3_i.kind;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (kind4_q != OpNone) begin
+      rr_prod_q <= join_parts(rr_q);
+      ii_prod_q <= join_parts(ii_q);
+      ri_prod_q <= join_parts(ri_q);
+      ir_prod_q <= join_parts(ir_q);
+    end
+  end
+
+  // complex product, with a conjugated A or B operand
+  logic conj_a;
+  logic conj_b;
+  logic lower;
+  logic signed [ProdW-1:0] re_d;
+  logic signed [ProdW-1:0] im_d;
+
+  // lanes below the diagonal read the conjugate of the stored entry
+  if (Lane == 0) begin : gen_first
+    assign lower = 1'b0;
+  end else begin : gen_other
+    assign lower = op5_i.row < LaneIdxW'(Lane);
+  end
+
+  assign conj_a = ((op5_i.kind == OpProd) && lower) || (op5_i.kind == OpHDot);
+  assign conj_b = (op5_i.kind == OpDot) || (op5_i.kind == OpNorm);
+
+  always_comb begin
+    if (conj_a || conj_b) begin
+      re_d = ProdW'(rr_prod_q) + ProdW'(ii_prod_q);
+    end else begin
+      re_d = ProdW'(rr_prod_q) - ProdW'(ii_prod_q);
+    end
+    if (conj_b) begin
+      im_d = ProdW'(ir_prod_q) - ProdW'(ri_prod_q);
+    end else if (conj_a) begin
+      im_d = ProdW'(ri_prod_q) - ProdW'(ir_prod_q);
+    end else begin
+      im_d = ProdW'(ri_prod_q) + ProdW'(ir_prod_q);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (op5_i.kind != OpNone) begin
+      prod_q.re <= re_d;
+      prod_q.im <= im_d;
+    end
+  end
+
+  assign prod_o = prod_q;
+
+  // accumulate, a subtraction starts from the working column
+  logic accumulate;
+  logic subtract;
+  cfi_ecf_sv_acc_t acc_base;
+  cfi_ecf_sv_acc_t acc_add;
+
+  assign accumulate = (op6_i.kind == OpProd) || (op6_i.kind == OpSub) || (op6_i.kind == OpScale) ||
+                      (op6_i.kind == OpRot);
+  assign subtract = op6_i.kind == OpSub;
+
+  always_comb begin
+    acc_base = acc_q;
+    if (op6_i.first) begin
+      if (subtract) begin
+        acc_base.re = AccW'(work_re_q) <<< CoefShift;
+        acc_base.im = AccW'(work_im_q) <<< CoefShift;
+      end else begin
+        acc_base = '0;
+      end
+    end
+    acc_add.re = AccW'(prod_q.re);
+    acc_add.im = AccW'(prod_q.im);
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accumulate) begin
+      if (subtract) begin
+        acc_q.re <= acc_base.re - acc_add.re;
+        acc_q.im <= acc_base.im - acc_add.im;
+      end else begin
+        acc_q.re <= acc_base.re + acc_add.re;
+        acc_q.im <= acc_base.im + acc_add.im;
+      end
+    end
+  end
+
+  // magnitude bits for the column exponent, and the hold for the rounding
+  assign mag_o = (acc_q.re ^ {AccW{acc_q.re[AccW-1]}}) | (acc_q.im ^ {AccW{acc_q.im[AccW-1]}});
+
+  always_ff @(posedge clk_i) begin
+    if (op7_i.last && (op7_i.kind != OpNone)) begin
+      hold_q <= acc_q;
+    end
+  end
+
+  // shift by s - 1 and round the last bit, so s <= 0 is an exact left shift
+  always_ff @(posedge clk_i) begin
+    if (shift_i.left) begin
+      y_re_q <= ShiftW'(hold_q.re) <<< shift_i.amount;
+      y_im_q <= ShiftW'(hold_q.im) <<< shift_i.amount;
+    end else begin
+      y_re_q <= ShiftW'(hold_q.re) >>> shift_i.amount;
+      y_im_q <= ShiftW'(hold_q.im) >>> shift_i.amount;
+    end
+  end
+
+  cfi_ecf_sv_sat_e sat;
+  logic signed [RoundW-1:0] rnd_re;
+  logic signed [RoundW-1:0] rnd_im;
+  logic signed [ProdHW-1:0] res_re;
+  logic signed [ProdHW-1:0] res_im;
+  logic post_write;
+
+  always_comb begin
+    unique case (op10_i.kind)
+      OpScale, OpRot: sat = SatVec;
+      OpProd:         sat = op10_i.ritz ? SatProdH : SatWork;
+      default:        sat = SatWork;
+    endcase
+  end
+
+  assign rnd_re = (y_re_q + RoundW'(1)) >>> 1;
+  assign rnd_im = (y_im_q + RoundW'(1)) >>> 1;
+  assign res_re = zero_i ? '0 : ProdHW'(saturate(rnd_re, sat));
+  assign res_im = zero_i ? '0 : ProdHW'(saturate(rnd_im, sat));
+  assign post_write = op10_i.last && ((op10_i.kind == OpProd) || (op10_i.kind == OpSub) ||
+                                      (op10_i.kind == OpScale) || (op10_i.kind == OpRot));
+
+  // lane registers
+  always_ff @(posedge clk_i) begin
+    if (v_clear_i) begin
+      v_q <= '0;
+    end else if (row_write_i) begin
+      for (int j = 0; j < VectorsMax; j++) begin
+        if (row_keep_i[j]) begin
+          v_q[j].re <= VecW'(w_q[j].re);
+          v_q[j].im <= VecW'(w_q[j].im);
+        end else begin
+          v_q[j] <= row_data_i[j];
+        end
+      end
+    end else if (post_write && (op10_i.kind == OpScale)) begin
+      v_q[op10_i.col].re <= VecW'(res_re);
+      v_q[op10_i.col].im <= VecW'(res_im);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (post_write && ((op10_i.kind == OpProd) || (op10_i.kind == OpRot))) begin
+      w_q[op10_i.col].re <= ProdHW'(res_re);
+      w_q[op10_i.col].im <= ProdHW'(res_im);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (work_load_i) begin
+      work_re_q <= WorkW'(w_q[work_col_i].re);
+      work_im_q <= WorkW'(w_q[work_col_i].im);
+    end else if (post_write && (op10_i.kind == OpSub)) begin
+      work_re_q <= WorkW'(res_re);
+      work_im_q <= WorkW'(res_im);
+    end
+  end
+
+  logic unused_op;
+
+  assign unused_op = ^{op2_i, op3_i, op5_i, op6_i, op7_i, op10_i};
+  assign v_row_o   = v_q;
+  assign w_row_o   = w_q;
+
+  `CFI_ASSERT(LaneWorkWriteAlone, work_load_i |-> !(post_write && (op10_i.kind == OpSub)))
+  `CFI_ASSERT(LaneVectorWriteAlone,
+              (v_clear_i || row_write_i) |-> !(post_write && (op10_i.kind == OpScale)))
+  `CFI_ASSERT(LaneHoldSpaced,
+              (op7_i.last && (op7_i.kind != OpNone)) |=> !(op7_i.last && (op7_i.kind != OpNone)))
+
+endmodule
