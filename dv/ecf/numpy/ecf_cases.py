@@ -17,8 +17,10 @@ OUTPUT_PEAK = 16384.0
 MIN_PIXELS = 4096
 GAIN_MAX = 15
 
-# floor on a column's squared norm after Gram-Schmidt, relative to the squared trace
-FLOOR_SHIFT = 48
+# the solver normalizes C so that the trace has its leading one at this bit, and zeroes a column whose
+# squared norm after Gram-Schmidt is below 2^FLOOR_BITS in those units
+TRACE_LEAD = 22
+FLOOR_BITS = 10
 
 # a draw whose adaptive threshold or column floor lies this close to a Ritz value or norm is drawn again
 THRESHOLD_MARGIN_DB = 1.0
@@ -159,26 +161,34 @@ def correlation(i, q):
     return c_re, c_im, int(np.trace(c_re))
 
 
+def ensemble_correlation(c_re, c_im):
+    """sum over p of x_p x_p^H, whose dominant eigenvectors span the clutter of the ensembles.
+
+    It is the conjugate of C as the correlator sums it. The filter projects with v^H x, so only the
+    eigenvectors of this matrix remove clutter whose temporal modes are complex.
+    """
+    return c_re.astype(np.float64) - 1j * c_im.astype(np.float64)
+
+
 def same_algorithm(c, trace, start, case, warm_start):
-    """Subspace iteration, floor, Rayleigh-Ritz, sort and rank in double precision.
+    """Subspace iteration, floor, Rayleigh-Ritz and sort in double precision.
 
     c is the complex correlation matrix in double, start the N x K start basis, warm_start the previous
-    block's result or None. Returns the sorted basis (N x K, zero columns zero), the Ritz values and the norms
-    relative to the trace, the rank and the per-column squared norms relative to the squared trace.
+    block's sorted result and its zeroed count, or None. Returns the sorted basis (N x K, zeroed columns last
+    and zero), the Ritz values relative to the trace, the squared norms after Gram-Schmidt in units of the
+    normalized C, and the zeroed columns.
     """
     frames, vectors = case["frames"], case["vectors"]
     if trace == 0:
         return np.zeros((frames, vectors), complex), np.zeros(vectors), [], np.ones(vectors, bool)
-    cn = c / float(trace)
+    exponent = trace.bit_length() - (TRACE_LEAD + 1)
+    cn = c / 2.0 ** exponent
     v = start.copy()
     if warm_start is not None:
-        v = warm_start.copy()
-        for j in range(vectors):
-            if not np.any(warm_start[:, j]):
-                v[:, j] = start[:, j]
+        previous, zeroed = warm_start
+        v[:, :vectors - zeroed] = previous[:, :vectors - zeroed]
     zero = np.zeros(vectors, dtype=bool)
     norms = []
-    floor = 2.0 ** -FLOOR_SHIFT
     for _ in range(case["iters"]):
         w = cn @ v
         q = np.zeros_like(w)
@@ -186,20 +196,20 @@ def same_algorithm(c, trace, start, case, warm_start):
             if zero[j]:
                 continue
             x = w[:, j].copy()
-            previous = [m for m in range(j) if not zero[m]]
+            done = [m for m in range(j) if not zero[m]]
             for _ in range(2):
-                if previous:
-                    basis = q[:, previous]
+                if done:
+                    basis = q[:, done]
                     x = x - basis @ (basis.conj().T @ x)
             norm = float(np.real(np.vdot(x, x)))
             norms.append(norm)
-            if norm <= floor:
+            if norm < 2.0 ** FLOOR_BITS:
                 zero[j] = True
                 continue
             q[:, j] = x / math.sqrt(norm)
         v = q
 
-    # Rayleigh-Ritz on the nonzero columns, largest first, zero columns last
+    # Rayleigh-Ritz on the nonzero columns, largest first, zeroed columns last
     live = [j for j in range(vectors) if not zero[j]]
     ritz = np.zeros(vectors)
     out = np.zeros((frames, vectors), complex)
@@ -208,7 +218,7 @@ def same_algorithm(c, trace, start, case, warm_start):
         values, rotation = np.linalg.eigh((h + h.conj().T) / 2.0)
         order = np.argsort(-values, kind="stable")
         out[:, :len(live)] = v[:, live] @ rotation[:, order]
-        ritz[:len(live)] = values[order]
+        ritz[:len(live)] = values[order] * 2.0 ** exponent / trace
     return out, ritz, norms, zero
 
 
@@ -263,7 +273,7 @@ def threshold_margin(ritz, zero, tau):
 
 
 def floor_margin(norms):
-    floor = 2.0 ** -FLOOR_SHIFT
+    floor = 2.0 ** FLOOR_BITS
     margins = [abs(math.log2(norm / floor)) if norm > 0 else math.inf for norm in norms]
     return min(margins) if margins else math.inf
 
@@ -292,10 +302,10 @@ def build_case(rng, case):
     warm = None
     for b, (i, q) in enumerate(samples):
         c_re, c_im, trace = correlation(i, q)
-        c = c_re.astype(np.float64) + 1j * c_im.astype(np.float64)
+        c = ensemble_correlation(c_re, c_im)
         warm_start = warm if case["warm"] and b > 0 else None
         basis, ritz, norms, zero = same_algorithm(c, trace, start, case, warm_start)
-        warm = basis
+        warm = (basis, int(np.count_nonzero(zero)))
         results.append(dict(basis=basis, ritz=ritz, zero=zero, warm=warm_start is not None, c=c, trace=trace,
                             floor=floor_margin(norms)))
     case["tau"] = choose_tau(results, case) if case["adaptive"] else int(rng.integers(1, 65536))
