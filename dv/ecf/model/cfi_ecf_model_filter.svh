@@ -1,13 +1,52 @@
 class cfi_ecf_filter_model;
 
+  // coefficient C_j of one pixel, s19.16 parts
+  static function void project(int frames, int vector, logic [BasisRowW-1:0] basis_rows[FramesMax], int xi[],
+                               int xq[], output longint c_re, output longint c_im);
+    cfi_ecf_wide_t sum_re;
+    cfi_ecf_wide_t sum_im;
+    bit clipped;
+    sum_re = 0;
+    sum_im = 0;
+    for (int n = 0; n < frames; n++) begin
+      cfi_ecf_wide_t vr;
+      cfi_ecf_wide_t vi;
+      vr = cfi_ecf_wide_t'($signed(basis_rows[n][BasisWordW*vector+:BasisW]));
+      vi = cfi_ecf_wide_t'($signed(basis_rows[n][BasisWordW*vector+BasisW+:BasisW]));
+      sum_re += vr * xi[n] + vi * xq[n];
+      sum_im += vr * xq[n] - vi * xi[n];
+    end
+    c_re = longint'(cfi_ecf_saturate(cfi_ecf_round_shift(sum_re, 6), 36, clipped));
+    c_im = longint'(cfi_ecf_saturate(cfi_ecf_round_shift(sum_im, 6), 36, clipped));
+  endfunction
+
   // y of one pixel in s19.12 from its ensemble x and the first rank vectors of the published basis rows
   static function void run(int frames, int rank, logic [BasisRowW-1:0] basis_rows[FramesMax], int xi[],
                            int xq[], output int yi[FramesMax], output int yq[FramesMax]);
+    longint c_re[VectorsMax];
+    longint c_im[VectorsMax];
+    bit clipped;
+    for (int j = 0; j < rank; j++) project(frames, j, basis_rows, xi, xq, c_re[j], c_im[j]);
     foreach (yi[n]) begin
       yi[n] = 0;
       yq[n] = 0;
     end
-    cfi_ecf_not_implemented("projection filter");
+    for (int n = 0; n < frames; n++) begin
+      cfi_ecf_wide_t sum_re;
+      cfi_ecf_wide_t sum_im;
+      sum_re = (cfi_ecf_wide_t'(xi[n]) <<< 38) + (1 << 25);
+      sum_im = (cfi_ecf_wide_t'(xq[n]) <<< 38) + (1 << 25);
+      for (int j = 0; j < rank; j++) begin
+        cfi_ecf_wide_t vr;
+        cfi_ecf_wide_t vi;
+        vr = cfi_ecf_wide_t'($signed(basis_rows[n][BasisWordW*j+:BasisW]));
+        vi = cfi_ecf_wide_t'($signed(basis_rows[n][BasisWordW*j+BasisW+:BasisW]));
+        sum_re -= vr * c_re[j] - vi * c_im[j];
+        sum_im -= vr * c_im[j] + vi * c_re[j];
+      end
+      yi[n] = int'(cfi_ecf_saturate(sum_re >>> 26, FiltW, clipped));
+      yq[n] = int'(cfi_ecf_saturate(sum_im >>> 26, FiltW, clipped));
+    end
   endfunction
 
   // one part of an output sample: y (s19.12 integer) times 2^gain, rounded half up and saturated

@@ -46,6 +46,8 @@ class cfi_ecf_model;
   // complete blocks not yet fully output, and the last one that was
   cfi_ecf_exp_block blocks[$];
   cfi_ecf_exp_block last_out;
+  cfi_ecf_exp_block previous;
+  int mismatches;
 
   longint cycle;
   longint advanced;
@@ -67,6 +69,7 @@ class cfi_ecf_model;
     end
     verbose = 0;
     violations = 0;
+    mismatches = 0;
     cycle = 0;
     reset();
   endfunction
@@ -94,10 +97,13 @@ class cfi_ecf_model;
     foreach (drop_until[p]) drop_until[p] = -1000;
     low_from.delete();
     low_to.delete();
+    low_from.push_back(cycle);
+    low_to.push_back(-1);
     stop_waiting = 0;
     stop_event_edge = -1;
     blocks.delete();
     last_out = null;
+    previous = null;
     advanced = cycle;
   endfunction
 
@@ -173,7 +179,7 @@ class cfi_ecf_model;
       stop_event_edge = -1;
     end else begin
       enable = 1;
-      low_to[low_to.size()-1] = cycle;
+      low_to[low_to.size() - 1] = cycle;
       open = 0;
 
       // setting ENABLE before the pipeline empties cancels the stop report, and a report still in flight
@@ -558,27 +564,171 @@ class cfi_ecf_model;
 
   // output
 
+  // warm-valid flag in the first cycle of block's solve, after previous was published: 1, 0 or -1. The
+  // publication lies after the corner turn has read the block and before its first output beat, and so does
+  // the start of the next solve; an ENABLE low cycle between the two clears the flag.
+  function int flag_at_start(cfi_ecf_exp_block previous, cfi_ecf_exp_block block);
+    longint publish_first;
+    longint publish_last;
+    longint start_first;
+    longint start_last;
+    int result;
+    publish_first = previous.complete_cycle + previous.beats_total() + 1;
+    publish_last = previous.first_out_cycle - 1;
+    start_first = block.complete_cycle + block.beats_total() + 1;
+    start_last = block.first_out_cycle - 1;
+    result = 1;
+    foreach (low_from[i]) begin
+      longint first_low;
+      longint last_low;
+      first_low = low_from[i] + 1;
+      last_low = low_to[i] < 0 ? cycle : low_to[i];
+      if (last_low < first_low) continue;
+      if (last_low >= publish_last && first_low <= start_first) return 0;
+      if (last_low >= publish_first && first_low <= start_last) result = -1;
+    end
+    return result;
+  endfunction
+
+  function cfi_ecf_block_result make_result(cfi_ecf_exp_block block, cfi_ecf_solver_model base, longint c_re[32][32],
+                                            longint c_im[32][32], longint trace, bit warm);
+    cfi_ecf_block_result result;
+    cfi_ecf_solver_model solver_copy;
+    int frames;
+    int pixels;
+    int gain;
+    int xi[];
+    int xq[];
+    int yi[FramesMax];
+    int yq[FramesMax];
+    frames = int'(block.cfg.frames);
+    pixels = int'(block.cfg.pixels);
+    gain = int'(block.cfg.gain);
+    solver_copy = base.copy();
+    solver_copy.solve_with(block.cfg, c_re, c_im, trace, block.start_rows, warm);
+    result = new();
+    result.started_warm = warm;
+    result.rank = solver_copy.rank;
+    result.status = solver_copy.status;
+    result.ritz = solver_copy.ritz;
+    result.basis_rows = solver_copy.basis_rows;
+    result.solver_after = solver_copy;
+    result.beats = new[frames * pixels];
+    result.saturated = new[frames * pixels];
+    xi = new[frames];
+    xq = new[frames];
+    for (int p = 0; p < pixels; p++) begin
+      for (int n = 0; n < frames; n++) begin
+        xi[n] = block.xi[n * pixels + p];
+        xq[n] = block.xq[n * pixels + p];
+      end
+      cfi_ecf_filter_model::run(frames, result.rank, result.basis_rows, xi, xq, yi, yq);
+      for (int n = 0; n < frames; n++) begin
+        cfi_ecf_out_beat_t beat;
+        bit saturated;
+        int position;
+        position = p * frames + n;
+        beat.tdata = cfi_ecf_filter_model::output_sample(yi[n], yq[n], gain, saturated);
+        beat.tuser = '0;
+        beat.tuser[TuserPixelBit] = n == 0;
+        beat.tuser[TuserFirstBit] = p == 0 && n == 0;
+        beat.tuser[TuserRankLsb+:RankW] = RankW'(result.rank);
+        beat.tlast = position == frames * pixels - 1;
+        result.beats[position] = beat;
+        result.saturated[position] = saturated;
+      end
+    end
+    return result;
+  endfunction
+
   // the block's expected output, worked out when its first beat leaves
   function void compute(cfi_ecf_exp_block block);
-    cfi_ecf_not_implemented("block computation");
+    longint c_re[32][32];
+    longint c_im[32][32];
+    longint trace;
+    cfi_ecf_solver_model base;
+    int flag;
+    bit base_doubtful;
+
+    cfi_ecf_corr_model::run(int'(block.cfg.frames), int'(block.cfg.pixels), block.xi, block.xq, c_re, c_im, trace);
+
+    // the warm result is that of the block solved before, as far as its beats have told which one it was
+    base_doubtful = 0;
+    if (previous == null) begin
+      base = new();
+    end else begin
+      base = previous.results[0].solver_after;
+      for (int r = 1; r < previous.results.size(); r++) base_doubtful = 1;
+    end
+    flag = 0;
+    if (base.warm_eligible(block.cfg)) flag = previous == null ? 0 : flag_at_start(previous, block);
+    block.results.delete();
+    if (flag != 1) block.results.push_back(make_result(block, base, c_re, c_im, trace, 0));
+    if (flag != 0) block.results.push_back(make_result(block, base, c_re, c_im, trace, 1));
+    block.data_known = block.start_known && !(flag != 0 && base_doubtful);
+    if (flag == 1) note(EcfEventWarmStart);
     block.computed = 1;
+    previous = block;
+    if (verbose)
+      $display("ecf model: block %0d computed, %0d candidate(s), rank %0d, exponent %0d", block.index,
+               block.results.size(), block.results[0].rank, block.results[0].status.exponent);
   endfunction
 
   // output beat taken on the current edge; returns "" when it matches, else what was expected
   function string out_beat(logic [31:0] tdata, logic [TuserOutW-1:0] tuser, logic tlast);
     cfi_ecf_exp_block block;
+    cfi_ecf_out_beat_t seen;
+    cfi_ecf_out_beat_t expected;
+    cfi_ecf_out_beat_t care;
+    string message;
+    int position;
+    int survivors;
     advance_to(cycle);
-    if (blocks.size() == 0) begin
-      violation("output beat with no complete block");
-      return "no block expected";
-    end
+    if (blocks.size() == 0) return "output beat with no complete block";
     block = blocks[0];
     if (!block.computed) begin
       block.first_out_cycle = cycle;
       compute(block);
     end
-    cfi_ecf_not_implemented("output beat check");
-    return "";
+    position = block.taken;
+    seen.tdata = tdata;
+    seen.tuser = tuser;
+    seen.tlast = tlast;
+
+    // without the start values only the framing is known
+    care = '1;
+    if (!block.data_known) begin
+      care.tdata = '0;
+      care.tuser[TuserRankLsb+:RankW] = '0;
+    end
+    survivors = 0;
+    foreach (block.results[r]) if (((block.results[r].beats[position] ^ seen) & care) == '0) survivors++;
+    if (survivors > 0) begin
+      for (int r = block.results.size() - 1; r >= 0; r--)
+        if (((block.results[r].beats[position] ^ seen) & care) != '0) block.results.delete(r);
+    end
+    expected = block.results[0].beats[position];
+    message = survivors > 0 ? "" : $sformatf(
+        "block %0d beat %0d (pixel %0d, sample %0d): expected tdata %08h tuser %02h tlast %0d, seen %08h %02h %0d",
+        block.index, position, position / int'(block.cfg.frames), position % int'(block.cfg.frames),
+        expected.tdata, expected.tuser, expected.tlast, tdata, tuser, tlast);
+    if (survivors == 0) mismatches++;
+
+    if (block.data_known && block.results[0].saturated[position]) begin
+      counters[CountSaturated].event_at(cycle);
+      irq_bits[IrqSaturated].event_at(cycle);
+      note(EcfEventSaturated, position);
+    end
+    block.taken++;
+    if (block.taken == block.beats_total()) begin
+      block.last_out_cycle = cycle;
+      counters[CountDone].event_at(cycle);
+      irq_bits[IrqDone].event_at(cycle);
+      last_out = block;
+      void'(blocks.pop_front());
+      update_busy();
+    end
+    return message;
   endfunction
 
   // 1 when every complete block has been output
