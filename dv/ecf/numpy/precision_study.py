@@ -178,8 +178,9 @@ class Formats:
     """The block's formats, as specified by default, or widened for the study."""
 
     def __init__(self, label="specified", wide=0, vector_frac=22, rotation_frac=23, q_frac=24, sweeps=5,
-                 conjugate=True):
+                 conjugate=True, work_bits=21):
         self.label = label
+        self.work_bits = work_bits
         self.wide = wide
         self.vector_frac = vector_frac
         self.rotation_frac = rotation_frac
@@ -223,7 +224,7 @@ def solve(c_re, c_im, trace, start_re, start_im, case, warm, formats):
         q_im = np.zeros((frames, vectors), dtype=object)
         for j in range(vectors):
             big_re, big_im = prod_re[:, j], prod_im[:, j]
-            g = slen(big_re, big_im) - 21
+            g = slen(big_re, big_im) - formats.work_bits
             w_re, w_im = rnd_array(big_re, g), rnd_array(big_im, g)
             scale = g
             if j >= 1:
@@ -231,11 +232,11 @@ def solve(c_re, c_im, trace, start_re, start_im, case, warm, formats):
                     # conj(q_i) w for every i < j, then one subtraction
                     r_re = q_re[:, :j].T.dot(w_re) + q_im[:, :j].T.dot(w_im)
                     r_im = q_re[:, :j].T.dot(w_im) - q_im[:, :j].T.dot(w_re)
-                    r_re = np.array([sat(rnd(int(v), vf), 26) for v in r_re], dtype=object)
-                    r_im = np.array([sat(rnd(int(v), vf), 26) for v in r_im], dtype=object)
+                    r_re = np.array([sat(rnd(int(v), vf), formats.work_bits + 5) for v in r_re], dtype=object)
+                    r_im = np.array([sat(rnd(int(v), vf), formats.work_bits + 5) for v in r_im], dtype=object)
                     a_re = w_re * (1 << vf) - (q_re[:, :j].dot(r_re) - q_im[:, :j].dot(r_im))
                     a_im = w_im * (1 << vf) - (q_re[:, :j].dot(r_im) + q_im[:, :j].dot(r_re))
-                    g = slen(a_re, a_im) - 21
+                    g = slen(a_re, a_im) - formats.work_bits
                     w_re, w_im = rnd_array(a_re, g), rnd_array(a_im, g)
                     scale += g - vf
             norm = int(np.sum(w_re * w_re + w_im * w_im))
@@ -342,15 +343,17 @@ def run_case(data, formats):
 
 VARIANTS = [
     Formats(),
-    Formats("Cn 4 bits wider", wide=4),
-    Formats("vectors s1.26", vector_frac=26),
-    Formats("Cn 4 bits wider, vectors s1.26", wide=4, vector_frac=26),
-    Formats("Cn 4 bits wider, vectors s1.26, Q s1.28, c and sigma s1.27", wide=4, vector_frac=26, q_frac=28,
-            rotation_frac=27),
-    Formats("Cn 8 bits wider, vectors s1.28, Q s1.30, c and sigma s1.29", wide=8, vector_frac=28, q_frac=30,
-            rotation_frac=29),
-    Formats("4 Jacobi sweeps", sweeps=4),
     Formats("C as the correlator sums it", conjugate=False),
+    Formats("Cn 4 bits wider", wide=4),
+    Formats("working column 25 bits", work_bits=25),
+    Formats("vectors s1.26, Q s1.28, c and sigma s1.27", vector_frac=26, q_frac=28, rotation_frac=27),
+    Formats("Cn 4 bits wider, working column 25 bits, vectors s1.26, Q s1.28, c and sigma s1.27", wide=4,
+            work_bits=25, vector_frac=26, q_frac=28, rotation_frac=27),
+    Formats("Cn 6 bits wider, working column 27 bits, vectors s1.26, Q s1.28, c and sigma s1.27", wide=6,
+            work_bits=27, vector_frac=26, q_frac=28, rotation_frac=27),
+    Formats("Cn 8 bits wider, working column 29 bits, vectors s1.28, Q s1.30, c and sigma s1.29", wide=8,
+            work_bits=29, vector_frac=28, q_frac=30, rotation_frac=29),
+    Formats("4 Jacobi sweeps", sweeps=4),
 ]
 
 
