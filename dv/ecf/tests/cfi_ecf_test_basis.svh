@@ -1,0 +1,77 @@
+// start-basis window: write and read back, strobes, and refused writes to a page in use
+class cfi_ecf_test_basis extends cfi_ecf_test_base;
+
+  task write_expect(int page, int vector, int element, logic [31:0] data, bit refused, string what);
+    bit slverr;
+    env.write(cfi_ecf_tb_env::start_addr(page, vector, element), data, 4'hF, slverr);
+    if (slverr !== refused) error($sformatf("%s: write to page %0d PSLVERR %b, expected %b", what, page, slverr, refused));
+  endtask
+
+  task body();
+    cfi_ecf_cfg_t cfg;
+    cfi_ecf_tb_page_t words;
+    logic [31:0] data;
+    int refused;
+    cfg = cfi_ecf_tb_cfg::fixed(8, 256, 4, 4, 2, 0);
+
+    // disabled: both pages written in full, then bytes by strobe, every word read back
+    for (int page = 0; page < Pages; page++) begin
+      cfi_ecf_tb_basis::raw(words);
+      env.load_page(page, words, refused);
+      if (refused != 0) error($sformatf("%0d writes refused while disabled", refused));
+    end
+    repeat (64) begin
+      bit slverr;
+      env.write(cfi_ecf_tb_env::start_addr($urandom_range(0, 1), $urandom_range(0, 7), $urandom_range(0, 31)), $urandom,
+                4'($urandom_range(0, 15)), slverr);
+      if (slverr) error("strobed start-basis write refused while disabled");
+    end
+    for (int page = 0; page < Pages; page++)
+      for (int j = 0; j < VectorsMax; j++)
+        for (int n = 0; n < FramesMax; n++) env.read(cfi_ecf_tb_env::start_addr(page, j, n), data);
+
+    // the active page while enabled
+    env.load_basis(0, int'(cfg.frames));
+    env.load_basis(1, int'(cfg.frames), 1);
+    env.write_reg(RegIrqEnable, 32'h3F);
+    env.program_cfg(cfg);
+    env.commit();
+    env.enable();
+    write_expect(0, 1, 3, $urandom, 1, "active page");
+    env.read(cfi_ecf_tb_env::start_addr(0, 1, 3), data);
+    write_expect(1, 1, 3, $urandom, 0, "free page");
+    expect_irq(IrqBasis, 1, "active page");
+    env.write_reg(RegIrqStatus, 32'h3F);
+    env.load_basis(1, int'(cfg.frames), 1);
+
+    // the page of a pending request
+    cfg.start_page = 1'b1;
+    env.program_cfg(cfg);
+    env.commit();
+    write_expect(1, 0, 0, $urandom, 1, "page of a pending request");
+
+    // a block in flight on page 0 after the request moved the active set to page 1
+    send_blocks(cfg, 1);
+    wait_blocks_complete(1);
+    send_blocks(cfg, 1);
+    wait_position(4);
+    write_expect(0, 2, 5, $urandom, 1, "page of a block in flight");
+    env.wait_drained();
+
+    // a write meeting the block start that captures its page
+    cfg.start_page = 1'b0;
+    env.program_cfg(cfg);
+    env.commit();
+    env.wait_cycles(4);
+    env.coverage.sample_race(7);
+    race_block_start(cfg, 0, cfi_ecf_tb_env::start_addr(0, 0, 1), $urandom);
+    env.wait_drained();
+
+    // both pages free once disabled and drained
+    env.disable_block();
+    env.wait_drained();
+    write_expect(0, 7, 31, $urandom, 0, "page 0 after the stop");
+    write_expect(1, 7, 31, $urandom, 0, "page 1 after the stop");
+  endtask
+
+endclass
