@@ -14,6 +14,9 @@ rtl/cfi_ecf_bs_out_buffer.sv
 rtl/cfi_ecf_block_store.sv
 rtl/cfi_ecf_rsqrt_table_pkg.sv
 rtl/cfi_ecf_rsqrt.sv
+rtl/cfi_ecf_jac_angle.sv
+rtl/cfi_ecf_jac_rotate.sv
+rtl/cfi_ecf_rank.sv
 rtl/cfi_ecf_jacobi.sv
 rtl/cfi_ecf_sv_pkg.sv
 rtl/cfi_ecf_sv_cstore.sv

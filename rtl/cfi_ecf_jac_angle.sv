@@ -1,0 +1,317 @@
+`include "cfi_assert.svh"
+
+module cfi_ecf_jac_angle #(
+    parameter  int unsigned TagW = 3,
+    localparam int unsigned HW   = 32,
+    localparam int unsigned RotW = 25
+) (
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+    input  logic                   valid_i,
+    input  logic        [TagW-1:0] tag_i,
+    input  logic                   identity_i,
+    input  logic signed [  HW-1:0] diag_p_i,
+    input  logic signed [  HW-1:0] diag_q_i,
+    input  logic signed [  HW-1:0] off_re_i,
+    input  logic signed [  HW-1:0] off_im_i,
+    input  logic                   off_conj_i,
+    output logic                   valid_o,
+    output logic        [TagW-1:0] tag_o,
+    output logic signed [RotW-1:0] cos_o,
+    output logic signed [RotW-1:0] sin_re_o,
+    output logic signed [RotW-1:0] sin_im_o
+);
+
+  localparam int unsigned RsqrtLatency = 10;
+  localparam int unsigned MantW = 26;
+  localparam int unsigned ExpW = 8;
+  localparam int unsigned DeltaW = HW + 1;
+  localparam int unsigned SquareW = 2 * HW;
+  localparam int unsigned RadiusW = 66;
+  localparam int unsigned HalfW = 6;
+  localparam int unsigned ProdW = DeltaW + MantW + 1;
+  localparam int unsigned AngleW = 28;
+  localparam int unsigned HalfAngleW = 29;
+  localparam int unsigned HalfProdW = AngleW + MantW + 1;
+  localparam int unsigned AngleFrac = 26;
+  localparam int unsigned RotFrac = 23;
+  localparam logic signed [RotW-1:0] One = RotW'(1) <<< RotFrac;
+
+  // stage 1, pivot entries
+  logic [2:0] valid_q;
+  logic [TagW-1:0] tag_q[3];
+  logic identity_q[3];
+  logic signed [DeltaW-1:0] delta_q;
+  logic signed [HW-1:0] off_re_q;
+  logic signed [HW-1:0] off_im_q;
+  logic off_conj_q;
+
+  // stage 2, squares and signs
+  logic [SquareW-1:0] delta_square_q;
+  logic [SquareW-1:0] re_square_q;
+  logic [SquareW-1:0] im_square_q;
+  logic [DeltaW-1:0] delta_abs_q[2:3];
+  logic signed [DeltaW-1:0] signed_re_q[2:3];
+  logic signed [DeltaW-1:0] signed_im_q[2:3];
+
+  // stage 3, r2
+  logic [RadiusW-1:0] radius_q;
+
+  // held across the first reciprocal square root
+  logic [DeltaW-1:0] delta_abs_hold_q[RsqrtLatency];
+  logic signed [DeltaW-1:0] signed_re_hold_q[RsqrtLatency];
+  logic signed [DeltaW-1:0] signed_im_hold_q[RsqrtLatency];
+  logic [TagW-1:0] tag_hold_q[RsqrtLatency];
+  logic identity_hold_q[RsqrtLatency];
+
+  logic radius_valid;
+  logic [MantW-1:0] radius_mant;
+  logic signed [ExpW-1:0] radius_exp;
+
+  // stages 14 to 16, double angle
+  logic [2:0] angle_valid_q;
+  logic [TagW-1:0] angle_tag_q[3];
+  logic angle_identity_q[3];
+  logic [HalfW-1:0] angle_shift_q;
+  logic [ProdW-1:0] cos_prod_q;
+  logic signed [ProdW-1:0] sin_re_prod_q;
+  logic signed [ProdW-1:0] sin_im_prod_q;
+  logic [ProdW-1:0] cos_shift_q;
+  logic signed [ProdW-1:0] sin_re_shift_q;
+  logic signed [ProdW-1:0] sin_im_shift_q;
+  logic [AngleW-1:0] cos2_q;
+  logic signed [AngleW-1:0] sin2_re_q;
+  logic signed [AngleW-1:0] sin2_im_q;
+  logic [HalfAngleW-1:0] half_in_q;
+
+  // held across the second reciprocal square root
+  logic [AngleW-1:0] cos2_hold_q[RsqrtLatency];
+  logic signed [AngleW-1:0] sin2_re_hold_q[RsqrtLatency];
+  logic signed [AngleW-1:0] sin2_im_hold_q[RsqrtLatency];
+  logic [TagW-1:0] tag_half_q[RsqrtLatency];
+  logic identity_half_q[RsqrtLatency];
+
+  logic half_valid;
+  logic [MantW-1:0] half_mant;
+  logic signed [ExpW-1:0] half_exp;
+
+  // stages 27 and 28, half angle
+  logic out_valid_q;
+  logic [TagW-1:0] out_tag_q;
+  logic out_identity_q;
+  logic out_long_q;
+  logic [HalfProdW-1:0] cos_half_q;
+  logic signed [HalfProdW-1:0] sin_re_half_q;
+  logic signed [HalfProdW-1:0] sin_im_half_q;
+
+  logic [HalfW-1:0] radius_half;
+  logic [HalfW-1:0] shift_less;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [ProdW-1:0] cos_round;
+  logic signed [ProdW-1:0] sin_re_round;
+  logic signed [ProdW-1:0] sin_im_round;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic signed [AngleW-1:0] sin2_re;
+  logic signed [AngleW-1:0] sin2_im;
+  logic [AngleW-1:0] cos2;
+  logic [HalfProdW-1:0] cos_long;
+  logic signed [HalfProdW-1:0] sin_re_long;
+  logic signed [HalfProdW-1:0] sin_im_long;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+      angle_valid_q <= '0;
+      out_valid_q <= 1'b0;
+      valid_o <= 1'b0;
+    end else begin
+      valid_q <= {valid_q[1:0], valid_i};
+      angle_valid_q <= {angle_valid_q[1:0], radius_valid};
+      out_valid_q <= half_valid;
+      valid_o <= out_valid_q;
+    end
+  end
+
+  // stage 1
+  always_ff @(posedge clk_i) begin
+    if (valid_i) begin
+      tag_q[0] <= tag_i;
+      identity_q[0] <= identity_i || (off_re_i == '0 && off_im_i == '0);
+      delta_q <= DeltaW'(diag_q_i) - DeltaW'(diag_p_i);
+      off_re_q <= off_re_i;
+      off_im_q <= off_im_i;
+      off_conj_q <= off_conj_i;
+    end
+  end
+
+  // stage 2, the sign of delta and the conjugate flag fold into sign(δ)·h
+  always_ff @(posedge clk_i) begin
+    if (valid_q[0]) begin
+      tag_q[1] <= tag_q[0];
+      identity_q[1] <= identity_q[0];
+      delta_square_q <= SquareW'(delta_q * delta_q);
+      re_square_q <= SquareW'(off_re_q * off_re_q);
+      im_square_q <= SquareW'(off_im_q * off_im_q);
+      delta_abs_q[2] <= delta_q[DeltaW-1] ? -delta_q : delta_q;
+      signed_re_q[2] <= delta_q[DeltaW-1] ? -DeltaW'(off_re_q) : DeltaW'(off_re_q);
+      signed_im_q[2] <= (delta_q[DeltaW-1] ^ off_conj_q) ? -DeltaW'(off_im_q) : DeltaW'(off_im_q);
+    end
+  end
+
+  // stage 3
+  always_ff @(posedge clk_i) begin
+    if (valid_q[1]) begin
+      tag_q[2] <= tag_q[1];
+      identity_q[2] <= identity_q[1];
+      radius_q <= RadiusW'(delta_square_q) + (RadiusW'(re_square_q) << 2) + (RadiusW'(im_square_q) << 2);
+      delta_abs_q[3] <= delta_abs_q[2];
+      signed_re_q[3] <= signed_re_q[2];
+      signed_im_q[3] <= signed_im_q[2];
+    end
+  end
+
+  cfi_ecf_rsqrt #(
+      .InW(RadiusW)
+  ) u_radius_rsqrt (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(valid_q[2]),
+      .x_i    (radius_q),
+      .valid_o(radius_valid),
+      .mant_o (radius_mant),
+      .exp_o  (radius_exp)
+  );
+
+  always_ff @(posedge clk_i) begin
+    delta_abs_hold_q[0] <= delta_abs_q[3];
+    signed_re_hold_q[0] <= signed_re_q[3];
+    signed_im_hold_q[0] <= signed_im_q[3];
+    tag_hold_q[0] <= tag_q[2];
+    identity_hold_q[0] <= identity_q[2];
+    for (int unsigned s = 1; s < RsqrtLatency; s++) begin
+      delta_abs_hold_q[s] <= delta_abs_hold_q[s-1];
+      signed_re_hold_q[s] <= signed_re_hold_q[s-1];
+      signed_im_hold_q[s] <= signed_im_hold_q[s-1];
+      tag_hold_q[s] <= tag_hold_q[s-1];
+      identity_hold_q[s] <= identity_hold_q[s-1];
+    end
+  end
+
+  // stage 14, |δ|·u and sign(δ)·h·u, k = -26 - eu
+  assign radius_half = HalfW'(-radius_exp - ExpW'(MantW));
+
+  always_ff @(posedge clk_i) begin
+    if (radius_valid) begin
+      angle_tag_q[0] <= tag_hold_q[RsqrtLatency-1];
+      angle_identity_q[0] <= identity_hold_q[RsqrtLatency-1];
+      angle_shift_q <= radius_half;
+      cos_prod_q <= ProdW'(delta_abs_hold_q[RsqrtLatency-1]) * ProdW'(radius_mant);
+      sin_re_prod_q <= ProdW'(signed_re_hold_q[RsqrtLatency-1]) * $signed(ProdW'(radius_mant));
+      sin_im_prod_q <= ProdW'(signed_im_hold_q[RsqrtLatency-1]) * $signed(ProdW'(radius_mant));
+    end
+  end
+
+  // stage 15, shift by k - 1, the factor 2 of sin 2θ rides on the shift
+  assign shift_less = angle_shift_q == '0 ? '0 : angle_shift_q - 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    if (angle_valid_q[0]) begin
+      angle_tag_q[1] <= angle_tag_q[0];
+      angle_identity_q[1] <= angle_identity_q[0];
+      cos_shift_q <= cos_prod_q >> shift_less;
+      sin_re_shift_q <= (sin_re_prod_q <<< 1) >>> shift_less;
+      sin_im_shift_q <= (sin_im_prod_q <<< 1) >>> shift_less;
+    end
+  end
+
+  // stage 16, rounding and 2(1 + cos 2θ)
+  assign cos_round = (cos_shift_q + 1'b1) >> 1;
+  assign sin_re_round = (sin_re_shift_q + 1'b1) >>> 1;
+  assign sin_im_round = (sin_im_shift_q + 1'b1) >>> 1;
+  assign cos2 = cos_round[AngleW-1:0];
+  assign sin2_re = sin_re_round[AngleW-1:0];
+  assign sin2_im = sin_im_round[AngleW-1:0];
+
+  always_ff @(posedge clk_i) begin
+    if (angle_valid_q[1]) begin
+      angle_tag_q[2] <= angle_tag_q[1];
+      angle_identity_q[2] <= angle_identity_q[1];
+      cos2_q <= cos2;
+      sin2_re_q <= sin2_re;
+      sin2_im_q <= sin2_im;
+      half_in_q <= (HalfAngleW'(1) << (AngleFrac + 1)) + (HalfAngleW'(cos2) << 1);
+    end
+  end
+
+  cfi_ecf_rsqrt #(
+      .InW(HalfAngleW)
+  ) u_half_rsqrt (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(angle_valid_q[2]),
+      .x_i    (half_in_q),
+      .valid_o(half_valid),
+      .mant_o (half_mant),
+      .exp_o  (half_exp)
+  );
+
+  always_ff @(posedge clk_i) begin
+    cos2_hold_q[0] <= cos2_q;
+    sin2_re_hold_q[0] <= sin2_re_q;
+    sin2_im_hold_q[0] <= sin2_im_q;
+    tag_half_q[0] <= angle_tag_q[2];
+    identity_half_q[0] <= angle_identity_q[2];
+    for (int unsigned s = 1; s < RsqrtLatency; s++) begin
+      cos2_hold_q[s] <= cos2_hold_q[s-1];
+      sin2_re_hold_q[s] <= sin2_re_hold_q[s-1];
+      sin2_im_hold_q[s] <= sin2_im_hold_q[s-1];
+      tag_half_q[s] <= tag_half_q[s-1];
+      identity_half_q[s] <= identity_half_q[s-1];
+    end
+  end
+
+  // stage 27, (1 + cos 2θ)·w and sin 2θ·w, k2 = 14 shifts by 30 and k2 = 13 by 29
+  always_ff @(posedge clk_i) begin
+    if (half_valid) begin
+      out_tag_q <= tag_half_q[RsqrtLatency-1];
+      out_identity_q <= identity_half_q[RsqrtLatency-1];
+      out_long_q <= half_exp == -ExpW'(MantW + 14);
+      cos_half_q <= ((HalfProdW'(1) << AngleFrac) + HalfProdW'(cos2_hold_q[RsqrtLatency-1]))
+          * HalfProdW'(half_mant);
+      sin_re_half_q <= HalfProdW'(sin2_re_hold_q[RsqrtLatency-1]) * $signed(HalfProdW'(half_mant));
+      sin_im_half_q <= HalfProdW'(sin2_im_hold_q[RsqrtLatency-1]) * $signed(HalfProdW'(half_mant));
+    end
+  end
+
+  // stage 28, rounding to s1.23
+  assign cos_long = out_long_q ? cos_half_q >> (RotFrac + 6) : cos_half_q >> (RotFrac + 5);
+  assign sin_re_long = out_long_q ? sin_re_half_q >>> (RotFrac + 6) : sin_re_half_q >>> (RotFrac + 5);
+  assign sin_im_long = out_long_q ? sin_im_half_q >>> (RotFrac + 6) : sin_im_half_q >>> (RotFrac + 5);
+
+  always_ff @(posedge clk_i) begin
+    if (out_valid_q) begin
+      tag_o <= out_tag_q;
+      if (out_identity_q) begin
+        cos_o <= One;
+        sin_re_o <= '0;
+        sin_im_o <= '0;
+      end else begin
+        cos_o <= RotW'((cos_long + 1'b1) >> 1);
+        sin_re_o <= RotW'((sin_re_long + 1'b1) >>> 1);
+        sin_im_o <= RotW'((sin_im_long + 1'b1) >>> 1);
+      end
+    end
+  end
+
+  `CFI_ASSERT_KNOWN(AngleValidKnown, valid_o)
+  `CFI_ASSERT_KNOWN(AngleInKnown,
+                    valid_i ? {identity_i, diag_p_i, diag_q_i, off_re_i, off_im_i} : '0)
+  `CFI_ASSERT_KNOWN(AngleOutKnown, valid_o ? {tag_o, cos_o, sin_re_o, sin_im_o} : '0)
+  `CFI_ASSERT(AngleShiftRange,
+              radius_valid && !identity_hold_q[RsqrtLatency-1] |-> radius_half >= HalfW'(1))
+  `CFI_ASSERT(
+      AngleHalfExponent,
+      half_valid && !identity_half_q[RsqrtLatency-1] |-> half_exp == -ExpW'(MantW + 13) || half_exp == -ExpW'(MantW + 14))
+  `CFI_ASSERT(AngleCosRange, valid_o |-> cos_o > RotW'(0) && cos_o <= One)
+
+endmodule
