@@ -61,8 +61,6 @@ class cfi_ecf_model;
     solver = new();
     foreach (irq_bits[i]) irq_bits[i] = new(lag, 1);
     foreach (counters[i]) counters[i] = new(lag);
-    open_level = new(lag);
-    busy_level = new(lag);
     foreach (start_written[p, j, n]) begin
       start_store[p][j][n] = 'x;
       start_written[p][j][n] = '0;
@@ -87,8 +85,8 @@ class cfi_ecf_model;
     irq_enable_cycle = -1000;
     foreach (irq_bits[i]) irq_bits[i].clear_all();
     foreach (counters[i]) counters[i].clear_all();
-    open_level.update(0, cycle);
-    busy_level.update(0, cycle);
+    open_level = new(lag);
+    busy_level = new(lag);
     open = 0;
     position = 0;
     building = null;
@@ -536,24 +534,38 @@ class cfi_ecf_model;
     return word;
   endfunction
 
-  // interrupt lines after edge cycle - 1; a value of -1 is not decided
+  // 1 or 0 when a bit is decided after both edges, -1 otherwise
+  function int irq_bit_between(int index, longint first_edge, longint last_edge);
+    longint unsigned low;
+    longint unsigned high;
+    longint unsigned low_late;
+    longint unsigned high_late;
+    irq_bits[index].range(first_edge, low, high);
+    irq_bits[index].range(last_edge, low_late, high_late);
+    if (low > 0 && low_late > 0) return 1;
+    if (high == 0 && high_late == 0) return 0;
+    return -1;
+  endfunction
+
+  // interrupt lines sampled on the current edge, -1 where not decided; they are registered from IRQ_STATUS,
+  // so the status after either of the two edges before may be the one they show
   function void irq_expect(output int done, output int error);
-    int pending_bits[IrqW];
+    int line_bits[IrqW];
     bit any_one;
     bit any_open;
-    foreach (pending_bits[i]) pending_bits[i] = irq_enable[i] ? irq_bit(i) : 0;
+    foreach (line_bits[i]) line_bits[i] = irq_enable[i] ? irq_bit_between(i, cycle - 2, cycle - 1) : 0;
     any_one = 0;
     any_open = 0;
     for (int i = 0; i < IrqW; i++) if (IrqDoneMask[i]) begin
-      any_one |= pending_bits[i] > 0;
-      any_open |= pending_bits[i] < 0;
+      any_one |= line_bits[i] > 0;
+      any_open |= line_bits[i] < 0;
     end
     done = any_one ? 1 : any_open ? -1 : 0;
     any_one = 0;
     any_open = 0;
     for (int i = 0; i < IrqW; i++) if (IrqErrorMask[i]) begin
-      any_one |= pending_bits[i] > 0;
-      any_open |= pending_bits[i] < 0;
+      any_one |= line_bits[i] > 0;
+      any_open |= line_bits[i] < 0;
     end
     error = any_one ? 1 : any_open ? -1 : 0;
     if (cycle - irq_enable_cycle <= 2) begin
@@ -714,7 +726,10 @@ class cfi_ecf_model;
         expected.tdata, expected.tuser, expected.tlast, tdata, tuser, tlast);
     if (survivors == 0) mismatches++;
 
-    if (block.data_known && block.results[0].saturated[position]) begin
+    if (!block.data_known) begin
+      counters[CountSaturated].event_at(cycle, 0);
+      irq_bits[IrqSaturated].event_at(cycle, 0);
+    end else if (block.results[0].saturated[position]) begin
       counters[CountSaturated].event_at(cycle);
       irq_bits[IrqSaturated].event_at(cycle);
       note(EcfEventSaturated, position);
