@@ -49,6 +49,19 @@ class cfi_ecf_exp_block;
     return int'(cfg.frames) * int'(cfg.pixels);
   endfunction
 
+  // Earliest edge of the publication: the corner turn reads the block after its last beat at one sample a
+  // cycle, the last column is handed over after that, and the solve takes at least T(N, K, I) without J(K).
+  function longint publish_earliest();
+    longint frames;
+    longint vectors;
+    longint iteration;
+    frames = longint'(cfg.frames);
+    vectors = longint'(cfg.vectors);
+    iteration = vectors * frames + vectors * vectors + 63 * vectors - 36;
+    return complete_cycle + beats_total() + 1 + 2 * frames + 33 + longint'(cfg.iters) * iteration +
+        vectors * frames + vectors * (vectors + 1) / 2 + vectors * vectors;
+  endfunction
+
   // the beat expected at position, from the first candidate
   function cfi_ecf_out_beat_t expected(int position);
     return results[0].beats[position];

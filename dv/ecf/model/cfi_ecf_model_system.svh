@@ -285,7 +285,7 @@ class cfi_ecf_model;
     foreach (blocks[i]) begin
       if (int'(blocks[i].cfg.start_page) != page) continue;
       if (blocks[i].first_out_cycle >= 0 && blocks[i].first_out_cycle < edge_cycle) continue;
-      if (edge_cycle <= blocks[i].complete_cycle + longint'(blocks[i].beats_total())) return 1;
+      if (edge_cycle < blocks[i].publish_earliest()) return 1;
       result = -1;
     end
     return result;
@@ -405,13 +405,13 @@ class cfi_ecf_model;
     edge_cycle = cycle - 1;
     if (!enable && low_from.size() > 0 && low_from[$] < edge_cycle) return 0;
     foreach (blocks[i])
-      if (blocks[i].first_out_cycle < 0 && edge_cycle > blocks[i].complete_cycle + blocks[i].beats_total())
+      if (blocks[i].first_out_cycle < 0 && edge_cycle >= blocks[i].publish_earliest())
         return -1;
     last = null;
     foreach (blocks[i]) if (blocks[i].first_out_cycle >= 0 && blocks[i].first_out_cycle <= edge_cycle) last = blocks[i];
     if (last == null) last = last_out;
     if (last == null) return 0;
-    return enable_through(last.complete_cycle + last.beats_total() + 1, last.first_out_cycle - 1, edge_cycle);
+    return enable_through(last.publish_earliest(), last.first_out_cycle - 1, edge_cycle);
   endfunction
 
   // ENABLE stayed 1 from a publication somewhere in [earliest, latest] up to edge limit_edge: 1, 0 or -1
@@ -500,7 +500,7 @@ class cfi_ecf_model;
     data = '0;
     mask = 32'hFFFF_FFFF;
     foreach (blocks[i]) begin
-      if (blocks[i].first_out_cycle < 0 && cycle - 1 > blocks[i].complete_cycle + blocks[i].beats_total()) begin
+      if (blocks[i].first_out_cycle < 0 && cycle - 1 >= blocks[i].publish_earliest()) begin
         mask = '0;
         return;
       end
@@ -577,15 +577,15 @@ class cfi_ecf_model;
   // output
 
   // warm-valid flag in the first cycle of block's solve, after previous was published: 1, 0 or -1. The
-  // publication lies after the corner turn has read the block and before its first output beat, and so does
-  // the start of the next solve; an ENABLE low cycle between the two clears the flag.
+  // publication lies between publish_earliest and the first output beat, and the solve starts after the
+  // corner turn has read the block; an ENABLE low cycle between the two clears the flag.
   function int flag_at_start(cfi_ecf_exp_block previous, cfi_ecf_exp_block block);
     longint publish_first;
     longint publish_last;
     longint start_first;
     longint start_last;
     int result;
-    publish_first = previous.complete_cycle + previous.beats_total() + 1;
+    publish_first = previous.publish_earliest();
     publish_last = previous.first_out_cycle - 1;
     start_first = block.complete_cycle + block.beats_total() + 1;
     start_last = block.first_out_cycle - 1;
