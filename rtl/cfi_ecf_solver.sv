@@ -139,10 +139,7 @@ module cfi_ecf_solver
   cfi_ecf_sv_wide_t [Lanes-1:0][VectorsMax-1:0] w_row;
 
   // column exponents, coefficients and norms
-  logic [AccW-1:0] or_q;
   logic signed [ColExpW-1:0] col_exp_q[VectorsMax];
-  logic signed [CoefW-1:0] coef_re_q[VectorsMax];
-  logic signed [CoefW-1:0] coef_im_q[VectorsMax];
   logic [VectorsMax-1:0] zeroed_q;
   logic [VectorsW-1:0] zero_count;
   logic tree_valid;
@@ -151,7 +148,6 @@ module cfi_ecf_solver
   logic rsqrt_valid;
   logic [RsqrtMantW-1:0] rsqrt_mant;
   logic signed [RsqrtExpW-1:0] rsqrt_exp;
-  logic [RsqrtMantW-1:0] mant_q;
   logic signed [RsqrtExpW-1:0] rexp_q;
 
   // rayleigh-ritz
@@ -333,19 +329,19 @@ module cfi_ecf_solver
     end
   end
 
-  // broadcast operands
+  // broadcast operands; a subtraction takes its coefficient straight from the lane sum
   cfi_ecf_sv_vec_t v_pick;
   logic [BasisWordW-1:0] q_pick;
 
-  assign v_pick = v_row[op_q[1].row][op_q[1].col];
-  assign q_pick = jacobi_q[op_q[1].index][jacobi_order[op_q[1].col]];
+  assign v_pick = v_row[op.row][op.col];
+  assign q_pick = jacobi_q[op.index][jacobi_order[op.col]];
 
   always_ff @(posedge clk_i) begin
-    bcast_a_q.re <= OpAW'(coef_re_q[op_q[1].index]);
-    bcast_a_q.im <= OpAW'(coef_im_q[op_q[1].index]);
-    unique case (op_q[1].kind)
+    bcast_a_q.re <= OpAW'(round_sum(sum_re, CoefShift, CoefW));
+    bcast_a_q.im <= OpAW'(round_sum(sum_im, CoefShift, CoefW));
+    unique case (op.kind)
       OpScale: begin
-        bcast_b_q.re <= OpBW'({1'b0, mant_q});
+        bcast_b_q.re <= OpBW'({1'b0, rsqrt_mant});
         bcast_b_q.im <= '0;
       end
       OpRot: begin
@@ -381,12 +377,12 @@ module cfi_ecf_solver
     ) u_lane (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
+        .op1_i      (op_q[1]),
         .op2_i      (op_q[2]),
         .op3_i      (op_q[3]),
+        .op4_i      (op_q[4]),
         .op5_i      (op_q[5]),
-        .op6_i      (op_q[6]),
         .op7_i      (op_q[7]),
-        .op10_i     (op_q[10]),
         .bcast_a_i  (bcast_a_q),
         .bcast_b_i  (bcast_b_q),
         .cn_i       (cn[t]),
@@ -418,13 +414,13 @@ module cfi_ecf_solver
     end
   end
 
-  assign col_shift = ColExpW'(or_len(or_q)) - ColExpW'(ColTarget);
+  assign col_shift = ColExpW'(or_len(mag_or)) - ColExpW'(ColTarget);
 
   always_comb begin
-    unique case (op_q[8].kind)
+    unique case (op_q[5].kind)
       OpScale: shift_value = -ColExpW'(rexp_q) - ColExpW'(CoefShift);
       OpRot:   shift_value = ColExpW'(RotShift);
-      OpProd:  shift_value = op_q[8].ritz ? ColExpW'(ProdHShift) : col_shift;
+      OpProd:  shift_value = op_q[5].ritz ? ColExpW'(ProdHShift) : col_shift;
       default: shift_value = col_shift;
     endcase
     shift_d.left   = shift_value < 1;
@@ -432,7 +428,6 @@ module cfi_ecf_solver
   end
 
   always_ff @(posedge clk_i) begin
-    or_q    <= mag_or;
     shift_q <= shift_d;
   end
 
@@ -440,19 +435,19 @@ module cfi_ecf_solver
     if (!rst_ni) begin
       zero_q <= 1'b0;
     end else begin
-      unique case (op_q[9].kind)
-        OpScale: zero_q <= zeroed_q[op_q[9].col];
-        OpRot:   zero_q <= VectorsW'(op_q[9].col) >= cfg_q.vectors - zero_count;
+      unique case (op_q[6].kind)
+        OpScale: zero_q <= zeroed_q[op_q[6].col];
+        OpRot:   zero_q <= VectorsW'(op_q[6].col) >= cfg_q.vectors - zero_count;
         default: zero_q <= 1'b0;
       endcase
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (op_q[8].last && (op_q[8].kind == OpProd) && !op_q[8].ritz) begin
-      col_exp_q[op_q[8].col] <= col_shift;
-    end else if (op_q[8].last && (op_q[8].kind == OpSub)) begin
-      col_exp_q[op_q[8].col] <= col_exp_q[op_q[8].col] + col_shift - ColExpW'(CoefShift);
+    if (op_q[5].last && (op_q[5].kind == OpProd) && !op_q[5].ritz) begin
+      col_exp_q[op_q[5].col] <= col_shift;
+    end else if (op_q[5].last && (op_q[5].kind == OpSub)) begin
+      col_exp_q[op_q[5].col] <= col_exp_q[op_q[5].col] + col_shift - ColExpW'(CoefShift);
     end
   end
 
@@ -460,26 +455,18 @@ module cfi_ecf_solver
   cfi_ecf_sv_tree u_tree (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
-      .valid_i ((op_q[6].kind == OpDot) || (op_q[6].kind == OpNorm) || (op_q[6].kind == OpHDot)),
+      .valid_i ((op_q[4].kind == OpDot) || (op_q[4].kind == OpNorm) || (op_q[4].kind == OpHDot)),
       .prod_i  (prod),
       .valid_o (tree_valid),
       .sum_re_o(sum_re),
       .sum_im_o(sum_im)
   );
 
-  // coefficients
-  always_ff @(posedge clk_i) begin
-    if (op_q[11].kind == OpDot) begin
-      coef_re_q[op_q[11].index] <= CoefW'(round_sum(sum_re, CoefShift, CoefW));
-      coef_im_q[op_q[11].index] <= CoefW'(round_sum(sum_im, CoefShift, CoefW));
-    end
-  end
-
   // floor on the squared norm, S < 2^max(F, 0)
   logic signed [ColExpW:0] floor_exp;
   logic below_floor;
 
-  assign floor_exp = ColExpW'(FloorBase) - (col_exp_q[op_q[11].col] <<< 1);
+  assign floor_exp = ColExpW'(FloorBase) - (col_exp_q[op_q[9].col] <<< 1);
 
   always_comb begin
     if (floor_exp <= 0) begin
@@ -494,8 +481,8 @@ module cfi_ecf_solver
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       zeroed_q <= '0;
-    end else if (op_q[11].kind == OpNorm) begin
-      zeroed_q[op_q[11].col] <= below_floor;
+    end else if (op_q[9].kind == OpNorm) begin
+      zeroed_q[op_q[9].col] <= below_floor;
     end
   end
 
@@ -505,7 +492,7 @@ module cfi_ecf_solver
   cfi_ecf_rsqrt u_rsqrt (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .valid_i(op_q[11].kind == OpNorm),
+      .valid_i(op_q[9].kind == OpNorm),
       .x_i    (RsqrtInW'($unsigned(sum_re))),
       .valid_o(rsqrt_valid),
       .mant_o (rsqrt_mant),
@@ -514,7 +501,6 @@ module cfi_ecf_solver
 
   always_ff @(posedge clk_i) begin
     if (rsqrt_valid) begin
-      mant_q <= rsqrt_mant;
       rexp_q <= rsqrt_exp;
     end
   end
@@ -524,16 +510,16 @@ module cfi_ecf_solver
     if (!rst_ni) begin
       h_write_q <= 1'b0;
     end else begin
-      h_write_q <= op_q[11].kind == OpHDot;
+      h_write_q <= op_q[9].kind == OpHDot;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (op_q[11].kind == OpHDot) begin
-      h_row_q <= op_q[11].index;
-      h_col_q <= op_q[11].col;
+    if (op_q[9].kind == OpHDot) begin
+      h_row_q <= op_q[9].index;
+      h_col_q <= op_q[9].col;
       h_re_q  <= round_sum(sum_re, HShift, HW);
-      h_im_q  <= (op_q[11].index == op_q[11].col) ? '0 : round_sum(sum_im, HShift, HW);
+      h_im_q  <= (op_q[9].index == op_q[9].col) ? '0 : round_sum(sum_im, HShift, HW);
     end
   end
 
@@ -640,13 +626,17 @@ module cfi_ecf_solver
   `CFI_ASSERT(SolverReleaseInUse, page_release_i |-> page_used_q[page_release_page_i])
   `CFI_ASSERT(SolverPublishKnown, publish_valid_o |-> !$isunknown(publish_o))
   `CFI_ASSERT(SolverStatusKnown, status_valid_o |-> !$isunknown({status_o, ritz_o}))
-  `CFI_ASSERT(SolverRsqrtOnTime, (op_q[11].kind == OpNorm) |-> ##RsqrtLatency rsqrt_valid)
+  `CFI_ASSERT(SolverRsqrtOnTime, (op_q[9].kind == OpNorm) |-> ##RsqrtLatency rsqrt_valid)
   `CFI_ASSERT(SolverJacobiIdle, jacobi_start |-> !jacobi_busy)
   `CFI_ASSERT(SolverScaleRight,
-              (op_q[8].kind == OpScale) && !zeroed_q[op_q[8].col] |-> !shift_d.left)
+              (op_q[5].kind == OpScale) && !zeroed_q[op_q[5].col] |-> !shift_d.left)
+  `CFI_ASSERT(SolverScaleOnTime, (op.kind == OpScale) |-> rsqrt_valid)
+  `CFI_ASSERT(
+      SolverCoefOnTime,
+      (op.kind == OpSub) |-> tree_valid && (op_q[9].kind == OpDot) && (op_q[9].index == op.index) && (op_q[9].col == op.col))
   `CFI_ASSERT(
       SolverTreeOnTime,
-      tree_valid == ((op_q[11].kind == OpDot) || (op_q[11].kind == OpNorm) || (op_q[11].kind == OpHDot)))
+      tree_valid == ((op_q[9].kind == OpDot) || (op_q[9].kind == OpNorm) || (op_q[9].kind == OpHDot)))
   `CFI_ASSERT(SolverTraceRange, first_q |-> trace_n_d[TraceW:RitzW] == '0)
   `CFI_ASSERT(SolverZeroCount, jacobi_done |-> jacobi_zero_count == zero_count)
 

@@ -22,13 +22,12 @@ module cfi_ecf_sv_cstore
   localparam logic signed [ExpW-1:0] ExpLow = -ExpW'(BlockExpMin - 1);
   localparam logic signed [ExpW-1:0] ExpHigh = ExpW'(BlockExpMin);
 
-  function automatic logic signed [ShiftedW-1:0] shift(logic signed [CorrW-1:0] x, logic right,
-                                                       logic [ShiftAmtW-1:0] amount);
-    return ShiftedW'(right ? (WideW'(x) >>> amount) : (WideW'(x) <<< amount));
-  endfunction
-
-  function automatic logic signed [CnW-1:0] round(logic signed [ShiftedW-1:0] x);
-    return CnW'((x + ShiftedW'(1)) >>> 1);
+  // shift by e - 1, then round the last bit half up
+  function automatic logic signed [CnW-1:0] normalize(logic signed [CorrW-1:0] x, logic right,
+                                                      logic [ShiftAmtW-1:0] amount);
+    logic signed [ShiftedW-1:0] shifted;
+    shifted = ShiftedW'(right ? (WideW'(x) >>> amount) : (WideW'(x) <<< amount));
+    return CnW'((shifted + ShiftedW'(1)) >>> 1);
   endfunction
 
   // exact upper triangle, the diagonal is real
@@ -55,21 +54,17 @@ module cfi_ecf_sv_cstore
   end
 
   logic read_q;
-  logic read2_q;
   logic right_q;
   logic [ShiftAmtW-1:0] amount_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_q  <= 1'b0;
-      read2_q <= 1'b0;
+      read_q <= 1'b0;
     end else begin
-      read_q  <= read_i;
-      read2_q <= read_q;
+      read_q <= read_i;
     end
   end
 
-  // shift by e - 1 here, the last bit goes in the rounding stage
   always_ff @(posedge clk_i) begin
     right_q  <= exp_i > 0;
     amount_q <= (exp_i > 0) ? ShiftAmtW'(exp_i - 1) : ShiftAmtW'(1 - exp_i);
@@ -80,8 +75,6 @@ module cfi_ecf_sv_cstore
     logic signed [CorrW-1:0] pick_im[FramesMax];
     logic signed [CorrW-1:0] sel_re_q;
     logic signed [CorrW-1:0] sel_im_q;
-    logic signed [ShiftedW-1:0] sh_re_q;
-    logic signed [ShiftedW-1:0] sh_im_q;
     cfi_ecf_sv_cn_t cn_q;
 
     // lane t sees row t of the upper triangle and column t above it
@@ -108,19 +101,11 @@ module cfi_ecf_sv_cstore
       end
     end
 
-    // shift
+    // normalize
     always_ff @(posedge clk_i) begin
       if (read_q) begin
-        sh_re_q <= shift(sel_re_q, right_q, amount_q);
-        sh_im_q <= shift(sel_im_q, right_q, amount_q);
-      end
-    end
-
-    // round half up
-    always_ff @(posedge clk_i) begin
-      if (read2_q) begin
-        cn_q.re <= round(sh_re_q);
-        cn_q.im <= round(sh_im_q);
+        cn_q.re <= normalize(sel_re_q, right_q, amount_q);
+        cn_q.im <= normalize(sel_im_q, right_q, amount_q);
       end
     end
 

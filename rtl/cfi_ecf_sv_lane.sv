@@ -8,12 +8,12 @@ module cfi_ecf_sv_lane
 ) (
     input  logic                               clk_i,
     input  logic                               rst_ni,
+    input  cfi_ecf_sv_op_t                     op1_i,
     input  cfi_ecf_sv_op_t                     op2_i,
     input  cfi_ecf_sv_op_t                     op3_i,
+    input  cfi_ecf_sv_op_t                     op4_i,
     input  cfi_ecf_sv_op_t                     op5_i,
-    input  cfi_ecf_sv_op_t                     op6_i,
     input  cfi_ecf_sv_op_t                     op7_i,
-    input  cfi_ecf_sv_op_t                     op10_i,
     input  cfi_ecf_sv_opa_t                    bcast_a_i,
     input  cfi_ecf_sv_opb_t                    bcast_b_i,
     input  cfi_ecf_sv_cn_t                     cn_i,
@@ -51,10 +51,6 @@ module cfi_ecf_sv_lane
   part_t ii_q;
   part_t ri_q;
   part_t ir_q;
-  logic signed [RealProdW-1:0] rr_prod_q;
-  logic signed [RealProdW-1:0] ii_prod_q;
-  logic signed [RealProdW-1:0] ri_prod_q;
-  logic signed [RealProdW-1:0] ir_prod_q;
   cfi_ecf_sv_prod_t prod_q;
   cfi_ecf_sv_acc_t acc_q;
   cfi_ecf_sv_acc_t hold_q;
@@ -117,25 +113,25 @@ module cfi_ecf_sv_lane
   always_comb begin
     a_d = work_a;
     b_d = bcast_b_i;
-    unique case (op2_i.kind)
+    unique case (op1_i.kind)
       OpSub: begin
         a_d = bcast_a_i;
-        b_d = vec_to_b(v_q[op2_i.index]);
+        b_d = vec_to_b(v_q[op1_i.index]);
       end
       OpDot: begin
-        b_d = vec_to_b(v_q[op2_i.index]);
+        b_d = vec_to_b(v_q[op1_i.index]);
       end
       OpNorm: begin
         b_d.re = OpBW'(work_re_q);
         b_d.im = OpBW'(work_im_q);
       end
       OpHDot: begin
-        a_d = vec_to_a(v_q[op2_i.index]);
-        b_d.re = w_q[op2_i.col].re;
-        b_d.im = w_q[op2_i.col].im;
+        a_d = vec_to_a(v_q[op1_i.index]);
+        b_d.re = w_q[op1_i.col].re;
+        b_d.im = w_q[op1_i.col].im;
       end
       OpRot: begin
-        a_d = vec_to_a(v_q[op2_i.index]);
+        a_d = vec_to_a(v_q[op1_i.index]);
       end
       default: begin
       end
@@ -143,7 +139,7 @@ module cfi_ecf_sv_lane
   end
 
   always_ff @(posedge clk_i) begin
-    if (op2_i.kind != OpNone) begin
+    if (op1_i.kind != OpNone) begin
       a_q <= a_d;
       b_q <= b_d;
     end
@@ -154,38 +150,18 @@ module cfi_ecf_sv_lane
 
   always_comb begin
     a_use = a_q;
-    if (op3_i.kind == OpProd) begin
+    if (op2_i.kind == OpProd) begin
       a_use.re = OpAW'(cn_i.re);
       a_use.im = OpAW'(cn_i.im);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (op3_i.kind != OpNone) begin
+    if (op2_i.kind != OpNone) begin
       rr_q <= partial(a_use.re, b_q.re);
       ii_q <= partial(a_use.im, b_q.im);
       ri_q <= partial(a_use.re, b_q.im);
       ir_q <= partial(a_use.im, b_q.re);
-    end
-  end
-
-  // real products
-  cfi_ecf_sv_kind_e kind4_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      kind4_q <= OpNone;
-    end else begin
-      kind4_q <= op3_i.kind;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (kind4_q != OpNone) begin
-      rr_prod_q <= join_parts(rr_q);
-      ii_prod_q <= join_parts(ii_q);
-      ri_prod_q <= join_parts(ri_q);
-      ir_prod_q <= join_parts(ir_q);
     end
   end
 
@@ -200,29 +176,30 @@ module cfi_ecf_sv_lane
   if (Lane == 0) begin : gen_first
     assign lower = 1'b0;
   end else begin : gen_other
-    assign lower = op5_i.row < LaneIdxW'(Lane);
+    assign lower = op3_i.row < LaneIdxW'(Lane);
   end
 
-  assign conj_a = ((op5_i.kind == OpProd) && lower) || (op5_i.kind == OpHDot);
-  assign conj_b = (op5_i.kind == OpDot) || (op5_i.kind == OpNorm);
+  assign conj_a = ((op3_i.kind == OpProd) && lower) || (op3_i.kind == OpHDot);
+  assign conj_b = (op3_i.kind == OpDot) || (op3_i.kind == OpNorm);
 
+  // the halves and the two real products meet in one carry-save sum
   always_comb begin
     if (conj_a || conj_b) begin
-      re_d = ProdW'(rr_prod_q) + ProdW'(ii_prod_q);
+      re_d = ProdW'(join_parts(rr_q)) + ProdW'(join_parts(ii_q));
     end else begin
-      re_d = ProdW'(rr_prod_q) - ProdW'(ii_prod_q);
+      re_d = ProdW'(join_parts(rr_q)) - ProdW'(join_parts(ii_q));
     end
     if (conj_b) begin
-      im_d = ProdW'(ir_prod_q) - ProdW'(ri_prod_q);
+      im_d = ProdW'(join_parts(ir_q)) - ProdW'(join_parts(ri_q));
     end else if (conj_a) begin
-      im_d = ProdW'(ri_prod_q) - ProdW'(ir_prod_q);
+      im_d = ProdW'(join_parts(ri_q)) - ProdW'(join_parts(ir_q));
     end else begin
-      im_d = ProdW'(ri_prod_q) + ProdW'(ir_prod_q);
+      im_d = ProdW'(join_parts(ri_q)) + ProdW'(join_parts(ir_q));
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (op5_i.kind != OpNone) begin
+    if (op3_i.kind != OpNone) begin
       prod_q.re <= re_d;
       prod_q.im <= im_d;
     end
@@ -236,13 +213,13 @@ module cfi_ecf_sv_lane
   cfi_ecf_sv_acc_t acc_base;
   cfi_ecf_sv_acc_t acc_add;
 
-  assign accumulate = (op6_i.kind == OpProd) || (op6_i.kind == OpSub) || (op6_i.kind == OpScale) ||
-                      (op6_i.kind == OpRot);
-  assign subtract = op6_i.kind == OpSub;
+  assign accumulate = (op4_i.kind == OpProd) || (op4_i.kind == OpSub) || (op4_i.kind == OpScale) ||
+                      (op4_i.kind == OpRot);
+  assign subtract = op4_i.kind == OpSub;
 
   always_comb begin
     acc_base = acc_q;
-    if (op6_i.first) begin
+    if (op4_i.first) begin
       if (subtract) begin
         acc_base.re = AccW'(work_re_q) <<< CoefShift;
         acc_base.im = AccW'(work_im_q) <<< CoefShift;
@@ -270,7 +247,7 @@ module cfi_ecf_sv_lane
   assign mag_o = (acc_q.re ^ {AccW{acc_q.re[AccW-1]}}) | (acc_q.im ^ {AccW{acc_q.im[AccW-1]}});
 
   always_ff @(posedge clk_i) begin
-    if (op7_i.last && (op7_i.kind != OpNone)) begin
+    if (op5_i.last && (op5_i.kind != OpNone)) begin
       hold_q <= acc_q;
     end
   end
@@ -294,9 +271,9 @@ module cfi_ecf_sv_lane
   logic post_write;
 
   always_comb begin
-    unique case (op10_i.kind)
+    unique case (op7_i.kind)
       OpScale, OpRot: sat = SatVec;
-      OpProd:         sat = op10_i.ritz ? SatProdH : SatWork;
+      OpProd:         sat = op7_i.ritz ? SatProdH : SatWork;
       default:        sat = SatWork;
     endcase
   end
@@ -305,8 +282,8 @@ module cfi_ecf_sv_lane
   assign rnd_im = (y_im_q + RoundW'(1)) >>> 1;
   assign res_re = zero_i ? '0 : ProdHW'(saturate(rnd_re, sat));
   assign res_im = zero_i ? '0 : ProdHW'(saturate(rnd_im, sat));
-  assign post_write = op10_i.last && ((op10_i.kind == OpProd) || (op10_i.kind == OpSub) ||
-                                      (op10_i.kind == OpScale) || (op10_i.kind == OpRot));
+  assign post_write = op7_i.last && ((op7_i.kind == OpProd) || (op7_i.kind == OpSub) ||
+                                      (op7_i.kind == OpScale) || (op7_i.kind == OpRot));
 
   // lane registers
   always_ff @(posedge clk_i) begin
@@ -321,16 +298,16 @@ module cfi_ecf_sv_lane
           v_q[j] <= row_data_i[j];
         end
       end
-    end else if (post_write && (op10_i.kind == OpScale)) begin
-      v_q[op10_i.col].re <= VecW'(res_re);
-      v_q[op10_i.col].im <= VecW'(res_im);
+    end else if (post_write && (op7_i.kind == OpScale)) begin
+      v_q[op7_i.col].re <= VecW'(res_re);
+      v_q[op7_i.col].im <= VecW'(res_im);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (post_write && ((op10_i.kind == OpProd) || (op10_i.kind == OpRot))) begin
-      w_q[op10_i.col].re <= ProdHW'(res_re);
-      w_q[op10_i.col].im <= ProdHW'(res_im);
+    if (post_write && ((op7_i.kind == OpProd) || (op7_i.kind == OpRot))) begin
+      w_q[op7_i.col].re <= ProdHW'(res_re);
+      w_q[op7_i.col].im <= ProdHW'(res_im);
     end
   end
 
@@ -338,7 +315,7 @@ module cfi_ecf_sv_lane
     if (work_load_i) begin
       work_re_q <= WorkW'(w_q[work_col_i].re);
       work_im_q <= WorkW'(w_q[work_col_i].im);
-    end else if (post_write && (op10_i.kind == OpSub)) begin
+    end else if (post_write && (op7_i.kind == OpSub)) begin
       work_re_q <= WorkW'(res_re);
       work_im_q <= WorkW'(res_im);
     end
@@ -346,14 +323,12 @@ module cfi_ecf_sv_lane
 
   logic unused_op;
 
-  assign unused_op = ^{op2_i, op3_i, op5_i, op6_i, op7_i, op10_i};
+  assign unused_op = ^{op1_i, op2_i, op3_i, op4_i, op5_i, op7_i};
   assign v_row_o   = v_q;
   assign w_row_o   = w_q;
 
-  `CFI_ASSERT(LaneWorkWriteAlone, work_load_i |-> !(post_write && (op10_i.kind == OpSub)))
+  `CFI_ASSERT(LaneWorkWriteAlone, work_load_i |-> !(post_write && (op7_i.kind == OpSub)))
   `CFI_ASSERT(LaneVectorWriteAlone,
-              (v_clear_i || row_write_i) |-> !(post_write && (op10_i.kind == OpScale)))
-  `CFI_ASSERT(LaneHoldSpaced,
-              (op7_i.last && (op7_i.kind != OpNone)) |=> !(op7_i.last && (op7_i.kind != OpNone)))
+              (v_clear_i || row_write_i) |-> !(post_write && (op7_i.kind == OpScale)))
 
 endmodule

@@ -44,15 +44,13 @@ package cfi_ecf_sv_pkg;
   localparam int signed FloorBase = 54;
 
   // schedule
-  localparam int unsigned GsSubOffset = 11;
-  localparam int unsigned GsPassExtra = 8;
-  localparam int unsigned GsScaleOffset = 21;
-  localparam int unsigned GsColumnTail = 29;
-  localparam int unsigned GsLastTail = 22;
-  localparam int unsigned ProdTail = 2;
-  localparam int unsigned HProdTail = 8;
-  localparam int unsigned HDotTail = 12;
-  localparam int unsigned RotTail = 10;
+  localparam int unsigned GsSubOffset = 9;
+  localparam int unsigned GsPassExtra = 6;
+  localparam int unsigned GsScaleOffset = 19;
+  localparam int unsigned GsNextGap = 7;
+  localparam int unsigned HProdTail = 6;
+  localparam int unsigned HDotTail = 10;
+  localparam int unsigned RotTail = 7;
   localparam int unsigned TickW = 8;
 
   typedef enum logic [3:0] {
@@ -71,7 +69,7 @@ package cfi_ecf_sv_pkg;
   } cfi_ecf_sv_state_e;
 
   // pipeline depth of an operation, issue is stage 0
-  localparam int unsigned Stages = 12;
+  localparam int unsigned Stages = 9;
 
   typedef enum logic [2:0] {
     OpNone  = 3'd0,

@@ -48,6 +48,7 @@ module cfi_ecf_sv_seq
   logic gs_norm;
   logic gs_scale;
   logic gs_end;
+  logic [TickW-1:0] next_gap;
 
   assign pass_len = TickW'(GsSubOffset + GsPassExtra) + TickW'(col_q);
   assign passes_len = (col_q == '0) ? '0 : TickW'(pass_len << 1);
@@ -59,8 +60,10 @@ module cfi_ecf_sv_seq
                        (pass_tick < TickW'(GsSubOffset) + TickW'(col_q));
   assign gs_norm = tick_q == passes_len;
   assign gs_scale = tick_q == passes_len + TickW'(GsScaleOffset);
-  assign gs_end      = (col_q == last_col) ? (tick_q == passes_len + TickW'(GsLastTail)) :
-                                             (tick_q == passes_len + TickW'(GsColumnTail));
+  // the next column may start before this one's vector is written, as its last product needs it last
+  assign next_gap    = (TickW'(col_q) < TickW'(GsNextGap - 1)) ? TickW'(GsNextGap) - TickW'(col_q) : TickW'(1);
+  assign gs_end      = (col_q == last_col) ? gs_scale :
+                       (tick_q == passes_len + TickW'(GsScaleOffset) + next_gap - TickW'(1));
 
   // operation of this cycle
   always_comb begin
@@ -150,12 +153,12 @@ module cfi_ecf_sv_seq
         SeqProd, SeqHProd: begin
           if (tail_q) begin
             tick_q <= tick_q + TickW'(1);
-            if (tick_q == ((state_q == SeqProd) ? TickW'(ProdTail - 1) : TickW'(HProdTail - 1))) begin
+            if (tick_q == TickW'(HProdTail - 1)) begin
               tail_q  <= 1'b0;
               tick_q  <= '0;
               col_q   <= '0;
               index_q <= '0;
-              state_q <= (state_q == SeqProd) ? SeqGs : SeqHDot;
+              state_q <= SeqHDot;
             end
           end else begin
             row_q <= row_q + LaneIdxW'(1);
@@ -163,8 +166,13 @@ module cfi_ecf_sv_seq
               row_q <= '0;
               col_q <= col_q + VectorIdxW'(1);
               if (col_q == last_col) begin
-                tail_q <= 1'b1;
+                col_q  <= '0;
                 tick_q <= '0;
+                if (state_q == SeqProd) begin
+                  state_q <= SeqGs;
+                end else begin
+                  tail_q <= 1'b1;
+                end
               end
             end
           end

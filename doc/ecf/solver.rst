@@ -388,8 +388,9 @@ Solve time
 
 The solve time T(N, K, I) counts the edges from the one that writes a block's last column to the one on
 which ``publish_valid_o`` rises, for a solver that is idle when the column is written, ``start_grant_i`` high,
-the page free and the Jacobi time J(K) of the Rayleigh-Ritz chapter. The schedule is fixed and depends on no
-data. Cycle 0 is the first cycle of the solve.
+the page free. J(K) is the number of cycles from the one in which ``start_i`` of the Rayleigh-Ritz unit is
+high to the one in which its ``done_o`` is high, which depends only on K. The schedule is fixed and depends on
+no data. Cycle 0 is the first cycle of the solve.
 
 .. list-table::
    :header-rows: 1
@@ -405,33 +406,39 @@ data. Cycle 0 is the first cycle of the solve.
      - I · It(N, K)
    * - Products for H
      - B = A + I · It(N, K)
-     - K·N + 8
+     - K·N + 6
    * - Entries of H
-     - B + K·N + 8
-     - K(K+1)/2 + 12
+     - B + K·N + 6
+     - K(K+1)/2 + 10
    * - Jacobi, start pulse to done pulse
-     - D = B + K·N + K(K+1)/2 + 20
+     - D = B + K·N + K(K+1)/2 + 16
      - J(K) + 1
    * - Rotation
      - D + J(K) + 1
-     - K² + 11
-   * - Rows
-     - D + J(K) + K² + 12
+     - K² + 8
+   * - Rows (``basis_write_o``)
+     - D + J(K) + K² + 9
      - N
+   * - Publication (``publish_valid_o``)
+     - D + J(K) + K² + N + 9
+     -
 
 .. code-block:: none
 
-   It(N, K)   = K*N + K^2 + 63*K - 36
-   T(N, K, I) = 2*N + 33 + I * It(N, K) + K*N + K*(K+1)/2 + K^2 + J(K)
-   Hold(N, K, I) = N + 2 + I * It(N, K) + K*N
+   It(N, K)      = K*N + (K^2 + 113*K - 74) / 2
+   T(N, K, I)    = 2*N + 26 + I * It(N, K) + K*N + K*(K+1)/2 + K^2 + J(K)
+   Hold(N, K, I) = N + 1 + I * It(N, K) + K*N
 
 Hold(N, K, I) counts the edges from the one that writes the last column to the one on which
-``store_free_o`` rises.
+``store_free_o`` rises, which is the edge after the last read of C.
 
 Within an iteration the K·N products of W come first, one a cycle. Column j of Gram-Schmidt then takes
-G(0) = 28 cycles and G(j) = 2 · (max(j, 10) + j + 8) + 28 for j ≥ 1, which sums to K² + 63K - 36 for K ≤ 8.
-Every product has a latency of 11 cycles from its issue to its rounded lane result and 12 cycles to a
-rounded sum over the lanes, and the reciprocal square root adds its own latency of 10 cycles.
+26 cycles for j = 0 and 56 + j cycles for 1 ≤ j ≤ K - 2, and the last column takes 2K + 48 cycles to the first
+product of the next step. A pass of column j lasts 15 + j cycles. Every product has a latency of 8 cycles from
+its issue to its rounded lane result and 9 cycles to its sum over the lanes, a subtraction takes its
+coefficient in the cycle the sum leaves the lane sum tree, and the reciprocal square root adds 10 cycles.
+Column j + 1 starts max(7 - j, 1) cycles after the scaling of column j, because it reads q_j only in its
+last coefficient product.
 
 A cycle in which ``start_read_o`` is high and ``start_grant_i`` is low adds one cycle to T, and so does every
 cycle the rows wait for the page. A solve that waits for the block before it starts later, and its T is
@@ -446,13 +453,15 @@ At the limits:
      - T(N, K, I)
      - Hold(N, K, I)
    * - 32, 8, 8
-     - 6,757 + J(8)
-     - 6,594
+     - 6,070 + J(8)
+     - 5,913
    * - 8, 2, 1
-     - 182 + J(2)
-     - 136
+     - 159 + J(2)
+     - 119
 
-T(32, 8, 8) must be at most 8,192 cycles, which leaves 1,435 cycles for J(8).
+T(32, 8, 8) must be at most 8,192 cycles, which leaves 2,122 cycles for J(8). The solver unit testbench
+(``tb_solver``) measures T and Hold at both configurations and compares them with the formulas, with J(K)
+taken from the Rayleigh-Ritz unit's ports.
 
 Orthonormality
 --------------
