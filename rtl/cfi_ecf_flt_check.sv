@@ -102,6 +102,7 @@ module cfi_ecf_flt_check
   real measured[Vectors];
   real bound[Vectors];
   real ratio;
+  real rounding_ratio;
   logic checked;
 
   always_comb begin
@@ -109,6 +110,8 @@ module cfi_ecf_flt_check
     coef_t c;
     real y_re;
     real y_im;
+    real rounding_share;
+    real rounding_part;
     int rank;
     row = (rows_q.size() != 0) ? rows_q[0] : '0;
     c = (coefs_q.size() != 0) ? coefs_q[0] : '0;
@@ -145,7 +148,8 @@ module cfi_ecf_flt_check
 
     // |sum of conj(v_j) y| against its bound, for j below the rank
     checked = valid_i && last_i && !saturated && !coef_at_limit(c);
-    ratio   = 0.0;
+    ratio = 0.0;
+    rounding_ratio = 0.0;
     for (int j = 0; j < Vectors; j++) begin
       measured[j] = $sqrt(dot_re[j] * dot_re[j] + dot_im[j] * dot_im[j]);
       bound[j] = CoefRounding + FiltRounding * abs_sum[j] + DoubleSlack;
@@ -164,6 +168,13 @@ module cfi_ecf_flt_check
       if (j < rank && measured[j] / bound[j] > ratio) begin
         ratio = measured[j] / bound[j];
       end
+
+      // the part of the measure left to the two roundings, against their share of the bound
+      rounding_share = CoefRounding + FiltRounding * abs_sum[j];
+      rounding_part  = (measured[j] - (bound[j] - rounding_share - DoubleSlack)) / rounding_share;
+      if (j < rank && rounding_part > rounding_ratio) begin
+        rounding_ratio = rounding_part;
+      end
     end
   end
 
@@ -178,16 +189,8 @@ module cfi_ecf_flt_check
     end
   end
 
-  // worst ratio of measured to bound, for the testbench to print
-  real worst_ratio_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      worst_ratio_q <= 0.0;
-    end else if (checked) begin
-      if (ratio > worst_ratio_q) begin
-        worst_ratio_q <= ratio;
-      end
+  always_ff @(posedge clk_i) begin
+    if (rst_ni && checked) begin
       for (int j = 0; j < Vectors; j++) begin
         if (j < int'(rank_i)) begin
           if (measured[j] > bound[j]) begin

@@ -1,0 +1,2 @@
++incdir+dv/ecf/unit
+dv/ecf/unit/tb_filter.sv
