@@ -7,7 +7,6 @@ class cfi_ecf_model;
   int lag;
 
   cfi_ecf_model_regs regs;
-  cfi_ecf_solver_model solver;
 
   // control
   bit enable;
@@ -40,7 +39,6 @@ class cfi_ecf_model;
 
   // stop report after ENABLE is cleared
   bit stop_waiting;
-  longint stop_clear_edge;
   longint stop_event_edge;
 
   // complete blocks not yet fully output, and the last one that was
@@ -58,7 +56,6 @@ class cfi_ecf_model;
   function new(int lag = 8);
     this.lag = lag;
     regs = new();
-    solver = new();
     foreach (irq_bits[i]) irq_bits[i] = new(lag, 1);
     foreach (counters[i]) counters[i] = new(lag);
     foreach (start_written[p, j, n]) begin
@@ -75,7 +72,6 @@ class cfi_ecf_model;
   // rst_ni asserted; the start-basis store keeps its contents
   function void reset();
     regs.reset();
-    solver.reset();
     enable = 0;
     pending = 0;
     pending_since = -1;
@@ -173,7 +169,6 @@ class cfi_ecf_model;
       low_from.push_back(cycle);
       low_to.push_back(-1);
       stop_waiting = 1;
-      stop_clear_edge = cycle;
       stop_event_edge = -1;
     end else begin
       enable = 1;
