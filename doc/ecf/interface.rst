@@ -142,9 +142,11 @@ x_p[N-1].
 The block's configuration is captured from the active register set on the edge that accepts its block start.
 It travels with the block, so a later commit never changes a block already accepted.
 
-For each well-formed block the filter forms the correlation matrix C[n][m] = sum over p of conj(x_p[n])
-x_p[m], iterates K basis vectors I times from the start basis, applies the Rayleigh-Ritz step, chooses the
-rank k and projects the first k sorted vectors out of every pixel's ensemble. The arithmetic is given bit for
+For each well-formed block the filter forms the correlation matrix of the pixel ensembles, C[n][m] = sum over
+p of x_p[n] conj(x_p[m]), iterates K basis vectors I times from the start basis, applies the Rayleigh-Ritz
+step, chooses the rank k and projects the first k sorted vectors out of every pixel's ensemble. Note that the
+eigenvectors of this C are the temporal modes themselves: a clutter mode x_p[n] = a_p u[n] gives C = Σ|a_p|²
+u u^H, whose dominant eigenvector is u, and the filter's projection v^H x removes it. The arithmetic is given bit for
 bit in the correlator, eigen solver, Rayleigh-Ritz and filter chapters.
 
 Output
