@@ -149,9 +149,12 @@ module cfi_ecf_block_store
   assign write_second = '{mark: in_beat.mark, iq: in_beat.iq};
 
   // a block ends with its last written sample
-  assign block_push = (write_held && held_q.mark.block_last) || (write_in && in_beat.mark.block_last);
-  assign block_push_cfg = (write_held && held_q.mark.block_last) ? held_q.cfg : in_beat.cfg;
-  assign end_push_ptr = write_ptr_q + PtrW'(write_count);
+  logic held_ends;
+
+  assign held_ends = write_held && held_q.mark.block_last;
+  assign block_push = held_ends || (write_in && in_beat.mark.block_last);
+  assign block_push_cfg = held_ends ? held_q.cfg : in_beat.cfg;
+  assign end_push_ptr = write_ptr_q + (held_ends ? PtrW'(1) : PtrW'(write_count));
 
   // release of published blocks
   logic publish_push;
