@@ -442,7 +442,9 @@ last coefficient product.
 
 A cycle in which ``start_read_o`` is high and ``start_grant_i`` is low adds one cycle to T, and so does every
 cycle the rows wait for the page. A solve that waits for the block before it starts later, and its T is
-counted from its first cycle. Hold is counted in the same way.
+counted from its first cycle. Hold is counted in the same way. One solve runs at a time and the next starts in
+the cycle after the publication, so back-to-back blocks whose correlation matrices are ready in time are solved
+at one block every T(N, K, I) + 1 cycles.
 
 At the limits:
 

@@ -394,18 +394,32 @@ module tb_solver;
     end
   endtask
 
-  task automatic fill_page(int page, bit polynomial);
+  // start pages: cosines of period 16 frames, random values, or vectors of only a few independent directions
+  typedef enum int {
+    PageCosine,
+    PageRandom,
+    PageDependent
+  } page_kind_e;
+
+  task automatic fill_page(int page, page_kind_e kind);
     for (int n = 0; n < 32; n++) begin
       for (int j = 0; j < 8; j++) begin
         logic [15:0] re;
         logic [15:0] im;
-        if (polynomial) begin
-          re = 16'((n - 16) * (j + 1) * 64 + 2048);
-          im = 16'((j * 37 + n * 11) % 512 - 256);
-        end else begin
-          re = 16'($urandom_range(0, 2 * 8191) - 8191);
-          im = 16'($urandom_range(0, 2 * 8191) - 8191);
-        end
+        unique case (kind)
+          PageCosine: begin
+            re = 16'($rtoi(4096.0 * $cos(3.14159265358979 * j * (2 * n + 1) / 16.0)));
+            im = 16'($urandom_range(0, 2 * 511) - 511);
+          end
+          PageRandom: begin
+            re = 16'($urandom_range(0, 2 * 8191) - 8191);
+            im = 16'($urandom_range(0, 2 * 8191) - 8191);
+          end
+          default: begin
+            re = 16'((n - 16) * (j + 1) * 64 + 2048);
+            im = 16'((j * 37 + n * 11) % 512 - 256);
+          end
+        endcase
         start_pages[page][n][StartWordW*j+:StartWordW] = {im, re};
       end
     end
@@ -414,8 +428,15 @@ module tb_solver;
   // drive one block's columns once the store is free, and queue the model's result
   int block_count;
 
+  int warm_starts;
+  int warm_zero_starts;
+  int warm_refused;
+  int zeroed_blocks;
+
   task automatic run_block(cfi_ecf_cfg_t cfg, data_kind_e data, int data_rank, bit timed, int pixels);
     block_t b;
+    int warm_zero;
+    bit warm_flag;
     b = new();
     b.id = block_count++;
     b.cfg = cfg;
@@ -428,7 +449,13 @@ module tb_solver;
       while (expected.size() > 0) @(negedge clk_i);
     end
     while (!store_free_o) @(negedge clk_i);
+    warm_zero = model.warm_zero_count;
+    warm_flag = model.warm_valid;
     model.solve_block(cfg, b.c_re, b.c_im, b.trace, start_pages[cfg.start_page], enable_i);
+    if (model.started_warm) warm_starts++;
+    if (model.started_warm && warm_zero > 0) warm_zero_starts++;
+    if (cfg.start_mode == StartWarm && warm_flag && !model.started_warm) warm_refused++;
+    if (model.status.zero_columns != 0) zeroed_blocks++;
     b.basis_rows = model.basis_rows;
     b.rank = model.rank;
     b.status = model.status;
@@ -501,6 +528,10 @@ module tb_solver;
     int k;
     errors = 0;
     checked = 0;
+    warm_starts = 0;
+    warm_zero_starts = 0;
+    warm_refused = 0;
+    zeroed_blocks = 0;
     cycle = 0;
     block_count = 0;
     hold_watch = 0;
@@ -519,8 +550,8 @@ module tb_solver;
     col_cfg_i = 'x;
     page_release_i = 1'b0;
     page_release_page_i = 1'b0;
-    fill_page(0, 1);
-    fill_page(1, 0);
+    fill_page(0, PageCosine);
+    fill_page(1, PageRandom);
     repeat (4) @(negedge clk_i);
     rst_ni = 1'b1;
     @(negedge clk_i);
@@ -550,6 +581,12 @@ module tb_solver;
     run_block(make_cfg(12, 4, 3, RankFixed, 1, StartLoaded, 0), DataSingle, 0, 0, 64);
     run_block(make_cfg(12, 4, 3, RankAdaptive, 1, StartLoaded, 0), DataSingle, 0, 0, 64);
     drain();
+
+    // start vectors spanning fewer directions than K lose the rest to the floor
+    fill_page(1, PageDependent);
+    run_block(make_cfg(32, 8, 2, RankAdaptive, 2, StartLoaded, 1), DataRandom, 0, 0, 128);
+    drain();
+    fill_page(1, PageRandom);
 
     // warm start, then a change of N, then a warm result with zeroed columns
     run_block(make_cfg(16, 6, 2, RankFixed, 2, StartWarm, 0), DataRandom, 0, 0, 128);
@@ -599,7 +636,12 @@ module tb_solver;
       $error("the store hold of a timed block was never seen");
       errors++;
     end
-    $display("%0d blocks checked", checked);
+    $display("%0d blocks checked: %0d warm starts, %0d with a zeroed warm vector, %0d warm refused, %0d with zeroed columns",
+             checked, warm_starts, warm_zero_starts, warm_refused, zeroed_blocks);
+    if (warm_starts == 0 || warm_zero_starts == 0 || warm_refused == 0 || zeroed_blocks == 0) begin
+      $error("a warm start, a zeroed warm vector, a refused warm start or a zeroed column was not exercised");
+      errors++;
+    end
     if (errors == 0 && checked == block_count) begin
       $display("TEST PASSED");
     end else begin
