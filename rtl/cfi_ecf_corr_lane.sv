@@ -24,7 +24,7 @@ module cfi_ecf_corr_lane
   localparam int unsigned ProductW = 2 * SampleW;
   localparam int unsigned TermW = ProductW + 1;
 
-  // earlier sample of the pixel and the conjugated operand
+  // earlier sample of the pixel and the row operand
   cfi_ecf_iq_t history_q;
   cfi_ecf_iq_t operand_q;
   logic own_index;
@@ -40,7 +40,7 @@ module cfi_ecf_corr_lane
     end
   end
 
-  // conj(a) * b as four registered products
+  // a * conj(b) as four registered products
   logic signed [ProductW-1:0] prod_ii_q;
   logic signed [ProductW-1:0] prod_qq_q;
   logic signed [ProductW-1:0] prod_iq_q;
@@ -74,7 +74,7 @@ module cfi_ecf_corr_lane
 
   always_ff @(posedge clk_i) begin
     term_re_q <= TermW'(prod_ii_q) + TermW'(prod_qq_q);
-    term_im_q <= TermW'(prod_iq_q) - TermW'(prod_qi_q);
+    term_im_q <= TermW'(prod_qi_q) - TermW'(prod_iq_q);
     if (read_zero_i || read_below) begin
       read_q <= '0;
     end else begin

@@ -4,7 +4,8 @@ Correlator
 The correlator forms the exact correlation matrix of every block while the block's samples pass through it
 on their way to the block store. It receives each pixel's slow-time ensemble x_p[0] to x_p[N-1] from the
 corner turn, keeps the samples of the current pixel in registers, and as x_p[m] arrives it adds
-conj(x_p[n]) · x_p[m] into C[n][m] for every n from 0 to m. The upper triangle of C (n ≤ m) is therefore
+x_p[n] · conj(x_p[m]) into C[n][m] for every n from 0 to m, the correlation of the pixel ensembles that the
+Interface chapter defines. The upper triangle of C (n ≤ m) is therefore
 complete once the last pixel's sample m has been added, and column m is handed to the eigen solver at that
 moment. Every sample is forwarded unchanged to the block store.
 
@@ -71,7 +72,7 @@ term added to C[n][m] is
 
    re = a.i · b.i + a.q · b.q
 
-   im = a.i · b.q - a.q · b.i
+   im = a.q · b.i - a.i · b.q
 
 and the trace adds b.i² + b.q² for every sample of the block. All sums are exact. An entry has 44-bit
 two's complement real and imaginary parts (``cfi_ecf_corr_t``). The largest magnitude is P · 2^31 on the

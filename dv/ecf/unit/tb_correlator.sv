@@ -250,7 +250,7 @@ module tb_correlator;
           longint br = longint'(ensemble[m].i);
           longint bi = longint'(ensemble[m].q);
           block.c_re[n][m] += ar * br + ai * bi;
-          block.c_im[n][m] += ar * bi - ai * br;
+          block.c_im[n][m] += ai * br - ar * bi;
         end
         block.trace += longint'(ensemble[m].i) * longint'(ensemble[m].i)
                        + longint'(ensemble[m].q) * longint'(ensemble[m].q);
