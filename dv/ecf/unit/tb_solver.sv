@@ -610,6 +610,24 @@ module tb_solver;
       errors++;
     end
 
+    // reset in the middle of a warm solve; the next warm-mode block starts from its page
+    run_block(make_cfg(20, 6, 3, RankAdaptive, 2, StartWarm, 0), DataRandom, 0, 0, 128);
+    repeat (300) @(negedge clk_i);
+    rst_ni = 1'b0;
+    repeat (3) @(negedge clk_i);
+    expected.delete();
+    release_page.delete();
+    release_time.delete();
+    model.reset();
+    rst_ni = 1'b1;
+    if (warm_valid_o !== 1'b0 || store_free_o !== 1'b1) begin
+      $error("reset left the warm-valid flag at %b and the store free flag at %b", warm_valid_o, store_free_o);
+      errors++;
+    end
+    block_count--;
+    run_block(make_cfg(20, 6, 3, RankAdaptive, 2, StartWarm, 0), DataRandom, 0, 0, 128);
+    drain();
+
     // random legal blocks back to back, with grant, ready and page stalls
     grant_random = 1;
     ready_random = 1;
