@@ -15,6 +15,9 @@ module tb_jacobi;
   localparam real DiagonalBound = 2.0 ** (-18);
   localparam real DiagonalFloor = 8.0;
 
+  // J(K) of the Rayleigh-Ritz chapter, indexed by K
+  localparam int Latency[VectorsMax+1] = '{0, 0, 184, 557, 557, 949, 949, 1330, 1330};
+
   logic clk_i = 1'b0;
   logic rst_ni;
 
@@ -407,7 +410,7 @@ module tb_jacobi;
     start_i <= 1'b0;
     zero_i <= 'x;
     trace_i <= 'x;
-    cycles = 1;
+    cycles = 0;
     while (!done_o) begin
       @(posedge clk_i);
       cycles++;
@@ -416,9 +419,10 @@ module tb_jacobi;
         return;
       end
     end
-    if (latency[vectors] == 0) latency[vectors] = cycles;
-    else if (latency[vectors] != cycles) fail($sformatf("K = %0d took %0d cycles, before %0d", vectors, cycles,
-                                                         latency[vectors]));
+    latency[vectors] = cycles;
+    if (cycles != Latency[vectors]) begin
+      fail($sformatf("K = %0d: done %0d cycles after start, specified %0d", vectors, cycles, Latency[vectors]));
+    end
 
     // bit for bit against the model
     foreach (in_re[i, j]) begin
@@ -484,7 +488,7 @@ module tb_jacobi;
       end
     end
     for (int vectors = VectorsMin; vectors <= VectorsMax; vectors++) begin
-      $display("K = %0d: %0d cycles from start to done", vectors, latency[vectors]);
+      $display("K = %0d: done %0d cycles after start", vectors, latency[vectors]);
     end
     $display("worst |Q^H Q - I| %g, worst Q^H H Q error %g of its bound", worst_unitary, worst_diagonal);
 
