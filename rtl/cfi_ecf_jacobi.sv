@@ -620,6 +620,37 @@ module cfi_ecf_jacobi
 
   assign busy_o = state_q != Idle;
 
+`ifndef SYNTHESIS
+  // largest |(Q^H Q)[a][b] - δ(a, b)| over the columns of the solve, in double precision
+  function automatic real unitary_error();
+    real worst;
+    worst = 0.0;
+    for (int unsigned a = 0; a < VectorsMax; a++) begin
+      for (int unsigned b = 0; b < VectorsMax; b++) begin
+        real sum_re;
+        real sum_im;
+        real error;
+        sum_re = (a == b) ? -1.0 : 0.0;
+        sum_im = 0.0;
+        for (int unsigned r = 0; r < VectorsMax; r++) begin
+          sum_re += (real'(q_re_q[r][a]) * real'(q_re_q[r][b]) + real'(q_im_q[r][a]) * real'(q_im_q[r][b]))
+              * 2.0 ** (-2.0 * QFrac);
+          sum_im += (real'(q_re_q[r][a]) * real'(q_im_q[r][b]) - real'(q_im_q[r][a]) * real'(q_re_q[r][b]))
+              * 2.0 ** (-2.0 * QFrac);
+        end
+        error = sum_re * sum_re + sum_im * sum_im;
+        if (VectorsW'(a) < vectors_q && VectorsW'(b) < vectors_q && error > worst) begin
+          worst = error;
+        end
+      end
+    end
+    return $sqrt(worst);
+  endfunction
+
+  // simulation only, the Q of every solve is unitary within 2^-16
+  `CFI_ASSERT(JacobiUnitary, done_o |-> unitary_error() <= 2.0 ** (-16))
+`endif
+
   `CFI_ASSERT_KNOWN(JacobiStateKnown, {state_q, busy_o, done_o})
   `CFI_ASSERT_KNOWN(JacobiStartKnown, start_i)
   `CFI_ASSERT_KNOWN(JacobiWriteKnown, h_write_i)

@@ -165,7 +165,17 @@ module cfi_ecf_rank
     end
   end
 
+  function automatic logic is_permutation(logic [VectorsMax-1:0][VectorIdxW-1:0] order);
+    logic [VectorsMax-1:0] seen;
+    seen = '0;
+    for (int unsigned p = 0; p < VectorsMax; p++) begin
+      seen[order[p]] = 1'b1;
+    end
+    return &seen;
+  endfunction
+
   `CFI_ASSERT_KNOWN(RankStateKnown, {state_q, done_o})
+  `CFI_ASSERT(RankPermutation, done_o |-> is_permutation(order_o))
   `CFI_ASSERT_KNOWN(RankInKnown, start_i ? {diag_i, active_i, trace_i, cfg_i} : '0)
   `CFI_ASSERT(RankStartIdle, start_i |-> state_q == Idle)
   `CFI_ASSERT(
