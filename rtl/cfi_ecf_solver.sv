@@ -654,8 +654,8 @@ module cfi_ecf_solver
 
   `CFI_ASSERT(SolverPageOrder, publish_done |-> publish_o.page == published[0])
 
-  // published basis orthonormal within 2^-12 of the identity
-  localparam longint OrthoBound = longint'(1) << 32;
+  // published basis orthonormal within 2^-16 of the identity
+  localparam longint OrthoBound = longint'(1) << 28;
   localparam longint OrthoUnit = longint'(1) << 44;
 
   always_ff @(posedge clk_i) begin

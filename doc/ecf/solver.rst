@@ -472,9 +472,9 @@ For every published block and every pair of published vectors p, p' < K - Z:
 
 .. code-block:: none
 
-   | sum over n < N of conj(v_p[n]) * v_p'[n]  -  delta(p, p') * 2^44 |  <=  2^32
+   | sum over n < N of conj(v_p[n]) * v_p'[n]  -  delta(p, p') * 2^44 |  <=  2^28
 
-that is, the Gram matrix is within 2^-12 of the identity in every real and imaginary part. The vectors in
+that is, the Gram matrix is within 2^-16 of the identity in every real and imaginary part. The vectors in
 positions p ≥ K - Z are exactly zero. The bound holds when the Jacobi unit returns a Q whose columns are
 orthonormal within 2^-14, and a simulation-only check in the solver asserts it on every publication.
 
