@@ -654,6 +654,9 @@ module tb_solver;
       $error("the store hold of a timed block was never seen");
       errors++;
     end
+    for (int j = 2; j <= 8; j++) begin
+      if (jacobi_cycles[j] >= 0) $display("J(%0d) = %0d cycles", j, jacobi_cycles[j]);
+    end
     $display("%0d blocks checked: %0d warm starts, %0d with a zeroed warm vector, %0d warm refused, %0d with zeroed columns",
              checked, warm_starts, warm_zero_starts, warm_refused, zeroed_blocks);
     if (warm_starts == 0 || warm_zero_starts == 0 || warm_refused == 0 || zeroed_blocks == 0) begin
