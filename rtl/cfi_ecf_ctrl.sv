@@ -46,7 +46,7 @@ module cfi_ecf_ctrl
 
   localparam int unsigned StrbW = ApbDataW / 8;
   localparam int unsigned HoldW = 5;
-  localparam int unsigned FlightW = 4;
+  localparam int unsigned FlightW = 6;
   localparam int unsigned SamplesW = PixelsW + FramesW;
   localparam int unsigned RitzIdxW = $clog2(VectorsMax);
 
