@@ -478,6 +478,42 @@ that is, the Gram matrix is within 2^-16 of the identity in every real and imagi
 positions p ≥ K - Z are exactly zero. The bound holds when the Jacobi unit returns a Q whose columns are
 orthonormal within 2^-14, and a simulation-only check in the solver asserts it on every publication.
 
+Datapath
+--------
+
+The correlation store keeps the 528 entries of the upper triangle in flops, 44-bit parts without the
+imaginary part of the diagonal. Lane t reads entry (t, c) or (c, t) of column c through its own multiplexer
+and normalizes it in the next stage. Each lane also holds its row of V and of the result columns W (eight
+complex values each) and one working value of the Gram-Schmidt column, so a column is read across the lanes
+and a published row is read from one lane.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 0
+     - The sequencer issues the operation, the correlation store selects column c, a broadcast operand is
+       picked (V[c][j], the coefficient from the lane sum, the reciprocal square root or an entry of Q)
+   * - 1
+     - Normalization of Cn, operand selection in the lanes
+   * - 2
+     - Eight partial products per lane, 26 x 14 and 26 x 13 bits
+   * - 3
+     - Complex product, with either operand conjugated
+   * - 4
+     - Accumulation, or the first level of the sum over the lanes
+   * - 5
+     - Column shift from the magnitude bits of all lanes, accumulation held for rounding
+   * - 6
+     - Shift by s - 1
+   * - 7
+     - Rounding of the last bit, saturation and write into V, W or the working value
+
+The sum over the 32 lanes has five adder levels and leaves the tree in stage 9. The sequencer issues the
+operations of the schedule above, one a cycle, with the gaps that the latencies need, and never waits on
+data.
+
 Assertions
 ----------
 
