@@ -32,6 +32,7 @@ class cfi_ecf_exp_block;
   bit data_known;
   cfi_ecf_block_result results[$];
   int taken;
+  int offered;
 
   function new(int index, cfi_ecf_cfg_t cfg, longint complete_cycle);
     this.index = index;
@@ -42,6 +43,7 @@ class cfi_ecf_exp_block;
     computed = 0;
     data_known = 1;
     taken = 0;
+    offered = 0;
     start_known = 1;
   endfunction
 

@@ -426,6 +426,41 @@ class cfi_ecf_model_selftest;
     expect_read("zero block ritz 0", RegRitzBase, 0);
   endfunction
 
+  // a saturated sample counts when it is first offered, whatever the backpressure
+  static function void saturation_case();
+    cfi_ecf_exp_block block;
+    string message;
+    model = new(4);
+    now = 0;
+    tick();
+    load_start();
+    void'(write(RegGain, 15));
+    configure(8, 64, 2, 1, 0);
+    void'(write(RegControl, 32'h1));
+    send_block(8, 64, 9);
+    tick(5);
+    block = model.blocks[0];
+    model.out_valid();
+    check_int("rank of the pass-through block", block.results[0].rank, 0);
+    check_int("first sample saturated", block.results[0].saturated[0], 1);
+    for (int i = 0; i < 8; i++) begin
+      tick();
+      model.out_valid();
+    end
+    expect_read("saturated while held", RegSaturated, 1);
+    expect_read("saturation interrupt while held", RegIrqStatus, 32'h8, 32'h8);
+    tick();
+    model.out_valid();
+    message = model.out_beat(block.expected(0).tdata, block.expected(0).tuser, block.expected(0).tlast);
+    check_bit("held beat taken", message == "");
+    tick(8);
+    expect_read("taking the held beat adds nothing", RegSaturated, 1);
+    tick();
+    model.out_valid();
+    tick(8);
+    expect_read("next beat offered", RegSaturated, 2);
+  endfunction
+
   // x_p[n] = a_p (1 + i) for every n: C is rank one with eigenvector of equal elements
   static function void rank_one_case();
     cfi_ecf_solver_model solver;
@@ -535,6 +570,7 @@ class cfi_ecf_model_selftest;
     register_cases();
     framing_cases();
     zero_block_case();
+    saturation_case();
     rank_one_case();
     return failures;
   endfunction

@@ -1,6 +1,6 @@
 // The whole block at the transaction level. The testbench feeds the events of one clock edge after calling
-// at(edge), in this order: APB read, accepted input beat, APB write, output beat taken. A read answers from
-// the state before the edge; every other event changes the state on the edge.
+// at(edge), in this order: APB read, accepted input beat, APB write, output valid, output beat taken. A read
+// answers from the state before the edge; every other event changes the state on the edge.
 class cfi_ecf_model;
 
   // cycles within which counters, interrupt status, STATUS[2] and STATUS[5] follow their port event
@@ -681,6 +681,34 @@ class cfi_ecf_model;
                block.results.size(), block.results[0].rank, block.results[0].status.exponent);
   endfunction
 
+  // a saturated sample counts when it enters the output register, on edge_cycle
+  function void count_saturation(cfi_ecf_exp_block block, int position, longint edge_cycle);
+    block.offered = position + 1;
+    if (!block.data_known) begin
+      counters[CountSaturated].event_at(edge_cycle, 0);
+      irq_bits[IrqSaturated].event_at(edge_cycle, 0);
+    end else if (block.results[0].saturated[position]) begin
+      counters[CountSaturated].event_at(edge_cycle);
+      irq_bits[IrqSaturated].event_at(edge_cycle);
+      note(EcfEventSaturated, position);
+    end
+  endfunction
+
+  // m_axis_tvalid_o seen high on the current edge, before out_beat of the same edge; the beat was loaded
+  // on the edge before it was first seen, which is when a saturated sample counts (without these calls
+  // saturation counts when the beat is taken)
+  function void out_valid();
+    cfi_ecf_exp_block block;
+    advance_to(cycle);
+    if (blocks.size() == 0) return;
+    block = blocks[0];
+    if (!block.computed) begin
+      block.first_out_cycle = cycle;
+      compute(block);
+    end
+    if (block.offered <= block.taken) count_saturation(block, block.taken, cycle - 1);
+  endfunction
+
   // output beat taken on the current edge; returns "" when it matches, else what was expected
   function string out_beat(logic [31:0] tdata, logic [TuserOutW-1:0] tuser, logic tlast);
     cfi_ecf_exp_block block;
@@ -721,14 +749,7 @@ class cfi_ecf_model;
         expected.tdata, expected.tuser, expected.tlast, tdata, tuser, tlast);
     if (survivors == 0) mismatches++;
 
-    if (!block.data_known) begin
-      counters[CountSaturated].event_at(cycle, 0);
-      irq_bits[IrqSaturated].event_at(cycle, 0);
-    end else if (block.results[0].saturated[position]) begin
-      counters[CountSaturated].event_at(cycle);
-      irq_bits[IrqSaturated].event_at(cycle);
-      note(EcfEventSaturated, position);
-    end
+    if (block.offered <= position) count_saturation(block, position, cycle);
     block.taken++;
     if (block.taken == block.beats_total()) begin
       block.last_out_cycle = cycle;
