@@ -142,9 +142,11 @@ module tb_jacobi;
   endfunction
 
   function automatic real to_real(logic [InW-1:0] x);
-    real value = 0.0;
-    for (int b = InW - 1; b >= 0; b--) value = value * 2.0 + (x[b] ? 1.0 : 0.0);
-    return value;
+    longint unsigned high;
+    longint unsigned low;
+    high = 64'(x >> 32);
+    low = 64'(x[31:0]);
+    return real'(high) * 4294967296.0 + real'(low);
   endfunction
 
   logic [InW-1:0] rsqrt_sent[$];
