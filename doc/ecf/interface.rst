@@ -163,7 +163,7 @@ Each part of a filtered sample is y in s19.12 (the filter chapter), scaled by th
    out = min(32767, max(-32768, floor((y · 2^g + 2^11) / 2^12)))
 
 where y is the signed 32-bit integer of the s19.12 value. A sample whose I or Q part saturates increments
-SATURATED once and sets IRQ_STATUS.SATURATED.
+SATURATED once and sets IRQ_STATUS.SATURATED, when the beat is taken on the output.
 
 Framing errors
 ~~~~~~~~~~~~~~
@@ -195,13 +195,14 @@ Throughput and latency
 A block passes four stages that run at the same time on different blocks: reception into a corner-turn bank
 (S = P·N cycles), the pixel-major read through the correlator into the block store (S cycles), the solve (T
 cycles), and the filter pass to the output (S cycles). T = T(N, K, I) is the solve time stated in the eigen
-solver chapter, from the correlator's handover of the block's last column to the publication of its basis,
-and H(N, K, I) is the time the solver holds the correlation store after that handover, also stated there.
+solver chapter, counted from the edge on which the correlator writes the block's last column to the edge that
+publishes the block's basis. The solver works on one block at a time and starts the next on the edge of that
+publication, so it takes one block every T cycles.
 
 With ``m_axis_tready_i`` held high and a fixed legal configuration with T(N, K, I) ≤ P·N,
 ``s_axis_tready_o`` stays high for any number of back-to-back blocks. For a smaller block the correlator
-waits for the correlation store before the block's last pixel, and in steady state the input stalls by
-max(0, H(N, K, I) + N - P·N) cycles per block.
+waits for the solver before the block's last pixel, and in steady state the input stalls by
+T(N, K, I) - P·N cycles per block.
 
 A change of N, P or K by a commit can cost one stall while the blocks before it drain. It is at most
 P_old·N_old + T(N_old, K_old, I_old) cycles.
