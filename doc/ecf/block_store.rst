@@ -153,22 +153,22 @@ Formal proof
 ------------
 
 The harness ``cfi_ecf_block_store_formal`` (``dv/ecf/formal/block_store.sby``) runs the store at eight
-samples, with two-entry block and publication queues. The input offers any sequence of up to 31 samples in up
-to 15 blocks, with any block lengths from one sample up and any markers, the publication records and the
-output ready are free, and both upstream units hold an offered transfer. One sample, at a free but fixed
-index, carries a one and every other sample a zero. The properties are:
+samples, with two-entry block and publication queues. The input offers any unbounded sequence of samples in
+blocks of any length from one sample up, with any markers. The publication records and the output ready are
+free, and both upstream units hold an offered transfer. One sample, chosen freely when it is accepted, carries
+a one and every other sample a zero. The harness then counts down the samples that were accepted before it and
+have not yet left. The properties are:
 
-* the sample output at the tracked index is the tracked one, and it carries the markers it arrived with and
-  leaves in the block it arrived in,
-* the tracked sample is output at no other index,
-* no more samples are output than were accepted,
+* a sample carrying the one leaves only when no earlier sample is still inside,
+* the first sample to leave after all earlier ones have left carries the one,
+* it carries the markers it arrived with and leaves in the block it arrived in,
+* no sample leaves when none is inside, and at most the capacity plus seven samples are inside,
 * every sample leaves with its own block's configuration and publication record,
 * no sample leaves before its block's record has arrived,
 * the used count never exceeds the capacity, including the samples being written.
 
-Because the index is free, the first two properties together show that every output position holds exactly
-the sample accepted at that position, so nothing is lost, duplicated or reordered among the samples that are
-output. The proof does not show progress. Registers without reset start at zero in the proof, which the
-tracked encoding makes safe: an unwritten location output at the tracked position would read zero and fail
-the first property. The proof is run with ``sby -f dv/ecf/formal/block_store.sby``. Its task ``prove`` uses
-property-directed reachability and task ``bmc`` a bounded check to 32 cycles.
+Because the tracked sample is chosen freely, the first three properties show that the samples leave in the
+order they arrived, each exactly once, for every sample that leaves. The proof does not show progress.
+Registers without reset start at zero in the proof, which the encoding makes safe: an unwritten location that
+is output in place of the tracked sample reads zero and fails the second property. The task ``prove`` uses
+property-directed reachability and the task ``bmc`` a bounded check of 24 cycles from reset.

@@ -5,7 +5,7 @@ bmc
 [options]
 prove: mode prove
 bmc: mode bmc
-bmc: depth 32
+bmc: depth 24
 
 [engines]
 prove: abc pdr
@@ -14,6 +14,7 @@ bmc: smtbmc yices
 [script]
 read_slang --no-implicit-memories -DFORMAL -I . cfi_ecf_pkg.sv cfi_skid.sv cfi_fifo.sv cfi_sram_1p.sv cfi_ecf_bs_out_buffer.sv cfi_ecf_block_store.sv block_store_formal.sv --top cfi_ecf_block_store_formal
 prep -top cfi_ecf_block_store_formal
+flatten
 zinit -all
 opt -full
 
