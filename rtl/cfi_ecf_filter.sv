@@ -29,9 +29,9 @@ module cfi_ecf_filter
   localparam int unsigned QueueDepth = 4;
   localparam int unsigned OutDepth = 16;
   localparam int unsigned ReadStage = 1;
-  localparam int unsigned QueueStage = 3;
+  localparam int unsigned QueueStage = 4;
   localparam int unsigned LoadStage = ReadStage;
-  localparam int unsigned OutStage = 8;
+  localparam int unsigned OutStage = 10;
   localparam int unsigned BufferDepth = Slots * FramesMax;
   localparam int unsigned BufferAddrW = SlotW + FrameIdxW;
   localparam int unsigned PageRows = Pages * FramesMax;
@@ -116,6 +116,7 @@ module cfi_ecf_filter
   logic [GainW-1:0] in_gain;
   logic in_last;
   logic in_pixel_block_first;
+  logic write_pending;
   logic overwrite_ok;
   logic slot_free;
 
@@ -132,7 +133,8 @@ module cfi_ecf_filter
   // sample waits for the slot to drain, so a slot never holds two projected pixels.
   assign overwrite_ok = seq_valid_q && (seq_desc_q.slot == write_slot_q)
                         && (seq_index_q > write_index_q) && !in_last;
-  assign slot_free = !pending_q[write_slot_q] || overwrite_ok;
+  assign write_pending = |(pending_q & (Slots'(1) << write_slot_q));
+  assign slot_free = !write_pending || overwrite_ok;
   assign in_ready = slot_free;
   assign in_accept = in_valid && in_ready;
 
@@ -513,7 +515,7 @@ module cfi_ecf_filter
   `CFI_ASSERT(FilterRankLegal, in_accept && in_block_first |-> in_rank <= RankW'(Vectors))
 
   // buffer, coefficient and queue invariants
-  `CFI_ASSERT(FilterPendingDisjoint, !(in_accept && in_last && pending_q[write_slot_q]))
+  `CFI_ASSERT(FilterPendingDisjoint, !(in_accept && in_last && write_pending))
   `CFI_ASSERT(FilterSlotRange, write_slot_q < SlotW'(Slots))
   `CFI_ASSERT(FilterBufferNoCollision,
               !(buffer_write_q && buffer_read && buffer_write_addr_q == buffer_read_addr))

@@ -151,9 +151,9 @@ Page release
 ~~~~~~~~~~~~
 
 ``page_release_o`` pulses for one cycle, with the page in ``page_release_page_o``, once for every block and in
-block order. The pulse comes in the cycle after the subtraction pass has taken the row of the block's last
-sample, which is two cycles after that sample is issued. No read of the page follows it, and a write in the
-cycle of the pulse lands after the last read. A block of rank 0 releases its page like any other.
+block order. The pulse is high in the cycle after edge 1 of the block's last sample (see the stage timing
+below), the edge on which the subtraction pass reads that sample's row. No read of the page follows it, and
+a write in the cycle of the pulse lands after the last read. A block of rank 0 releases its page like any other.
 
 Pipeline
 --------
@@ -164,26 +164,31 @@ projection pipeline. The ensemble buffer holds three pixels of up to 32 samples 
 ring of slots. It is a cfi_sram_1r1w of 96 words at address slot·32 + n, built from flops because it is below
 the wrapper's macro threshold. Its write lands in the cycle after the writer accepts the sample.
 
-The projection pass presents the row address {page, n} in the cycle after the writer accepts sample n. The
-row is registered with the vectors at or above the rank cleared, together with the sample. Each of the 24
-real products (four for each of six vectors) takes two stages: the first forms the products of the basis
-word with the signed high byte and the unsigned low byte of the sample part, the second joins them. One
-stage then forms the two pair sums of conj(v)·x, and the accumulators add them, seeded with the rounding
-half 2^5 on the pixel's first sample. After the last sample, C_j is the accumulator shifted right by 6 and
-saturated, and it is written into the slot's own coefficient register. Vectors at or above the rank give
-C_j = 0.
+Wide sums are never formed in one add. Every product and every sum is carried as two lanes, high·2^s + low,
+with the low lane holding the bits below a fixed split s, so that no carry runs across the split. The lanes
+are joined once, at the end of each pass. Each multiplier (cfi_ecf_flt_mult) cuts both operands into pieces,
+the top piece signed and the others unsigned, forms the short partial products in one stage and adds them
+into the two lanes in the next one or two stages.
 
-Four edges after the writer accepts a pixel's last sample, its descriptor (slot, N, rank,
-page, gain, block markers) enters a four-entry pixel queue. The subtraction sequencer takes the head of the
-queue and issues one sample a cycle. It takes the next descriptor on the edge that issues the current pixel's
-last sample, so consecutive pixels leave without a gap. An issued sample presents its buffer address and its
-row address in the same cycle. When the row returns, the slot's coefficients are loaded into a working
-register on the pixel's first sample, and the row is registered with the vectors at or above the rank
-cleared. Each V·C product takes two stages, as the basis word times the signed high and unsigned low 18
-bits of the coefficient part. The adder tree then forms the six complex products v_j[n]·c_j in one stage,
-sums them in pairs and then in a pair and a single, the single subtracted from X·2^38 + 2^25, and finally
-takes the difference of the two, so S[n] is complete four stages after the products. Y[n] = sat32(S[n] >> 26)
-enters the output queue on the next edge.
+The projection pass presents the row address {page, n} in the cycle after the writer accepts sample n. The
+row is registered with the vectors at or above the rank cleared, together with the sample, which is held
+once for each vector. Each of the 24 real products (four for each of six vectors) is the sample part times
+the three bytes of the basis word, split at bit 20. One stage forms the two pair sums of conj(v)·x, and the
+accumulators add them, the low lane seeded with the rounding half 2^5 on the pixel's first sample. One more
+stage joins the lanes into floor((P_j + 2^5)/2^6), and after the pixel's last sample the saturated C_j is
+written into the slot's own coefficient register. Vectors at or above the rank give C_j = 0.
+
+Five edges after the writer accepts a pixel's last sample, its descriptor (slot, N, rank, page, gain, block
+markers) enters a four-entry pixel queue. The subtraction sequencer takes the head of the queue and issues
+one sample a cycle. It takes the next descriptor on the edge that issues the current pixel's last sample, so
+consecutive pixels leave without a gap. An issued sample presents its buffer address and its row address in
+the same cycle. When the row returns, the slot's coefficients are loaded into a working register on the
+pixel's first sample, and the row is registered with the vectors at or above the rank cleared. Each of the 24
+products V·C is formed from eight partial products of 12-bit pieces of the basis word and 9-bit pieces of the
+coefficient, split at bit 26, in three stages. The adder tree then forms the six complex products
+v_j[n]·c_j in one stage, sums them in pairs, then in a pair and a single, the single subtracted from
+X·2^38 + 2^25, and then takes the difference of the two. The next stage joins the lanes into
+floor(S[n]/2^26), which is saturated on its way into the output queue.
 
 .. list-table:: Stage timing, in clock edges after the writer accepts the sample (projection) or the
    sequencer issues it (subtraction)
@@ -205,28 +210,34 @@ enters the output queue on the next edge.
      - partial products
      - partial products
    * - 4
-     - products, descriptor of the last sample enters the pixel queue
-     - products
+     - product lanes
+     - partial products summed for each piece of the basis word
    * - 5
-     - pair sums
-     - complex products v_j[n]·c_j
+     - pair sums, descriptor of the last sample enters the pixel queue
+     - product lanes
    * - 6
      - accumulators
-     - pair sums
+     - complex products v_j[n]·c_j
    * - 7
+     - lanes joined, floor((P_j + 2^5)/2^6)
+     - pair sums
+   * - 8
      - C_j written into the slot register
      - pair and single sums
-   * - 8
-     -
-     - S[n]
    * - 9
      -
-     - Y[n] enters the output queue
+     - S[n] lanes
    * - 10
+     -
+     - lanes joined, floor(S[n]/2^26)
+   * - 11
+     -
+     - Y[n] enters the output queue
+   * - 12
      -
      - Y[n] in the output register, ``m_valid_o`` high
 
-The projection latency is 6 cycles, from the edge on which the writer accepts a pixel's last sample to the
+The projection latency is 7 cycles, from the edge on which the writer accepts a pixel's last sample to the
 edge on which the sequencer issues its first sample, when the sequencer is idle. The working register loads
 C_j on edge 2 of the first sample, which is the first edge after the slot register holds it, so the two
 passes need no handshake beyond the pixel queue.
@@ -234,9 +245,10 @@ passes need no handshake beyond the pixel queue.
 Latency
 ~~~~~~~
 
-With the output unstalled and the pipeline idle, the first sample of a pixel leaves 17 cycles after the input
-beat of the pixel's last sample: one cycle in the skid buffer, six of projection latency and ten in the
-subtraction pass. Sample n of the pixel follows n cycles after the first.
+With the output unstalled and the pipeline idle, the first sample of a pixel leaves 20 cycles after the input
+beat of the pixel's last sample: one cycle in the skid buffer, seven of projection latency and twelve in the
+subtraction pass. Sample n of the pixel follows n cycles after the first. The filter unit bench measures the
+figure.
 
 Buffer slots
 ~~~~~~~~~~~~
@@ -249,7 +261,7 @@ no later than the cycle in which the writer accepts the sample that replaces it,
 after that, so an overwritten sample has always been read.
 
 At a fixed N the writer enters the slot that is being read 2N + 1 cycles after that slot's last sample was
-accepted, while sample n of that slot is issued 6 + n cycles after it. At N = 8 that leaves a margin of 10
+accepted, while sample n of that slot is issued 7 + n cycles after it. At N = 8 that leaves a margin of 9
 cycles, so the filter accepts one sample a cycle at every fixed N, across pixels and blocks. The rank, page
 and gain may change at every block without a gap.
 
@@ -257,20 +269,21 @@ Flow control
 ~~~~~~~~~~~~
 
 The pipeline behind the writer never stalls. The sequencer issues a sample only while it holds a credit for a
-place in the sixteen-entry output queue, which covers the ten edges from issue to the output register and the
-return of the credit. The output queue, the credit counter and the flop stage that drives ``m_valid_o`` and
-``m_beat_o`` form cfi_ecf_flt_out. ``m_ready_i`` reaches nothing but that stage, so there is no combinational
-path from ``m_ready_i`` to ``s_ready_o``. Backpressure on the output stops the sequencer. The writer then runs
-on until it reaches a pending slot that the sequencer is not reading, and the skid buffer drops ``s_ready_o``
-one cycle later.
+place in the sixteen-entry output queue, which covers the twelve edges from issue to the output register and
+the return of the credit. The output queue, the credit counter and the flop stage that drives ``m_valid_o``
+and ``m_beat_o`` form cfi_ecf_flt_out. ``m_ready_i`` reaches nothing but that stage, so there is no
+combinational path from ``m_ready_i`` to ``s_ready_o``. Backpressure on the output stops the sequencer. The
+writer then runs on until it reaches a pending slot that the sequencer is not reading, and the skid buffer
+drops ``s_ready_o`` one cycle later.
 
 Change of N
 ~~~~~~~~~~~
 
 A block of larger N than the one before it never stalls the input. When N falls, the last long pixel holds
 its slot while the subtraction pass reads it, and the writer fills the other two slots with short pixels and
-then waits to finish the third in that slot. The input then stalls once, for at most N_old + 6 - 3·N_new
-cycles (14 cycles from N = 32 to N = 8), and the filter runs at one sample a cycle again.
+then waits to finish the third in that slot. The input then stalls once, for at most N_old + 7 - 3·N_new
+cycles (15 cycles from N = 32 to N = 8), and the filter runs at one sample a cycle again. The filter unit
+bench measures the stall from 32 to 8, 32 to 16, 12 to 8 and 8 to 32.
 
 Assertions
 ----------
@@ -312,8 +325,8 @@ write in the cycle of a page release (FilterReleaseAndWrite).
 Resources
 ---------
 
-The filter has 48 multipliers: 24 of 24 x 16 bits in the projection pass and 24 of 24 x 36 bits in the
-subtraction pass, each built as two partial products and a join. The basis store takes ten fakeregfile_64x64
-macros. The flops in arrays are the ensemble buffer (3,072 bits), the slot coefficient registers (3 x 432
-bits), the working coefficients (432 bits), the registered rows (2 x 288 bits) and the output queue (16 x 76
-bits).
+The filter has 48 multipliers: 24 of 16 x 24 bits in the projection pass, each of three partial products,
+and 24 of 24 x 36 bits in the subtraction pass, each of eight partial products. The basis store takes ten
+fakeregfile_64x64 macros. The flops in arrays are the ensemble buffer (3,072 bits), the slot coefficient
+registers (3 x 432 bits), the working coefficients (432 bits), the registered rows (2 x 288 bits) and the
+output queue (16 x 76 bits).

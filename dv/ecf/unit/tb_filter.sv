@@ -6,8 +6,9 @@ module tb_filter;
 
   localparam int Vectors = VectorsMax - 2;
   localparam int WatchdogCycles = 20000;
-  localparam int PixelLatency = 17;
+  localparam int PixelLatency = 20;
   localparam int OutputLatency = 2;
+  localparam int ProjectionLatency = 7;
 
   typedef enum int {
     BasisOrthonormal,
@@ -649,7 +650,7 @@ module tb_filter;
 
   // one stall when N falls, within the bound of the filter chapter
   task automatic measure_frames_change(int from, int to);
-    int bound = from + 6 - 3 * to;
+    int bound = from + ProjectionLatency - 3 * to;
     for (int i = 0; i < 3; i++) begin
       block_t b = random_block(i == 0 ? from : to);
       b.pixels = (i == 0) ? 6 : 16;
