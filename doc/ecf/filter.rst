@@ -247,8 +247,8 @@ Latency
 
 With the output unstalled and the pipeline idle, the first sample of a pixel leaves 20 cycles after the input
 beat of the pixel's last sample: one cycle in the skid buffer, seven of projection latency and twelve in the
-subtraction pass. Sample n of the pixel follows n cycles after the first. The filter unit bench measures the
-figure.
+subtraction pass. Sample n of the pixel follows n cycles after the first. The filter unit bench
+(tb_filter, in make test) measures the figure.
 
 Buffer slots
 ~~~~~~~~~~~~
@@ -283,7 +283,8 @@ A block of larger N than the one before it never stalls the input. When N falls,
 its slot while the subtraction pass reads it, and the writer fills the other two slots with short pixels and
 then waits to finish the third in that slot. The input then stalls once, for at most N_old + 7 - 3·N_new
 cycles (15 cycles from N = 32 to N = 8), and the filter runs at one sample a cycle again. The filter unit
-bench measures the stall from 32 to 8, 32 to 16, 12 to 8 and 8 to 32.
+bench (tb_filter, in make test) measures the stall from 32 to 8, 32 to 16, 12 to 8 and 8 to 32, and checks
+that a fixed N of 8, 16 and 32 never stalls.
 
 Assertions
 ----------

@@ -99,11 +99,16 @@ module tb_filter;
       .saturated_o    (saturated_o)
   );
 
-  // no transfer offered or taken in reset
+  // No transfer offered or taken in reset, from the second edge in reset on, because a random start state
+  // only meets its reset at the first clock edge.
+  bit reset_edge_seen;
+
   always @(posedge clk_i) begin
-    if (!rst_ni && (s_ready_o === 1'b1 || m_axis_tvalid_o === 1'b1 || filt_valid === 1'b1)) begin
+    if (!rst_ni && reset_edge_seen
+        && (s_ready_o === 1'b1 || m_axis_tvalid_o === 1'b1 || filt_valid === 1'b1)) begin
       $fatal(1, "ready or valid high in reset");
     end
+    reset_edge_seen = !rst_ni;
   end
 
   int errors;
@@ -130,8 +135,8 @@ module tb_filter;
   endfunction
 
   function automatic void filter_pixel(int frames, int rank, logic [BasisRowW-1:0] rows[FramesMax],
-                                       int xr[FramesMax], int xi[FramesMax], output longint yr[FramesMax],
-                                       output longint yi[FramesMax]);
+                                       int xr[FramesMax], int xi[FramesMax],
+                                       output longint yr[FramesMax], output longint yi[FramesMax]);
     longint cr[Vectors];
     longint ci[Vectors];
     for (int j = 0; j < Vectors; j++) begin
@@ -170,7 +175,9 @@ module tb_filter;
   endfunction
 
   function automatic int random_word();
-    case ($urandom_range(3))
+    case ($urandom_range(
+        3
+    ))
       0: return (1 << (BasisW - 1)) - 1;
       1: return -(1 << (BasisW - 1));
       default: return int'($urandom_range((1 << BasisW) - 1)) - (1 << (BasisW - 1));
@@ -239,8 +246,8 @@ module tb_filter;
   endfunction
 
   // samples
-  function automatic void make_pixel(block_t b, logic [BasisRowW-1:0] rows[FramesMax], output int xr[FramesMax],
-                                     output int xi[FramesMax]);
+  function automatic void make_pixel(block_t b, logic [BasisRowW-1:0] rows[FramesMax],
+                                     output int xr[FramesMax], output int xi[FramesMax]);
     int scale = 1 << $urandom_range(15, 1);
     int pattern = $urandom_range(3);
     real ar[Vectors];
@@ -358,9 +365,11 @@ module tb_filter;
     block_t b;
     b.frames = frames;
     b.pixels = 1 + $urandom_range(5);
-    b.rank = $urandom_range(Vectors);
-    b.gain = ($urandom_range(3) == 0) ? $urandom_range(15) : $urandom_range(4);
-    case ($urandom_range(7))
+    b.rank   = $urandom_range(Vectors);
+    b.gain   = ($urandom_range(3) == 0) ? $urandom_range(15) : $urandom_range(4);
+    case ($urandom_range(
+        7
+    ))
       0: b.basis = BasisRaw;
       1: b.basis = BasisLarge;
       2, 3: b.basis = BasisUnit;
@@ -382,7 +391,8 @@ module tb_filter;
       if (released >= blocks_written) begin
         fail("page release with no block in flight");
       end else if (int'(page_release_page_o) != released % 2) begin
-        fail($sformatf("release of page %0d, expected page %0d", page_release_page_o, released % 2));
+        fail($sformatf("release of page %0d, expected page %0d", page_release_page_o, released % 2
+             ));
       end
       page_free[page_release_page_o] <= 1'b1;
       released <= released + 1;
@@ -396,16 +406,30 @@ module tb_filter;
       while (!page_free[page]) @(negedge clk_i);
       // a page may be written in the cycle of its release, the write then lands after the last read
       for (int n = 0; n < plan[b].frames; n++) begin
-        while ($urandom_range(99) < write_gap_percent) begin
+        while ($urandom_range(
+            99
+        ) < write_gap_percent) begin
           basis_write_i = 1'b0;
-          basis_data_i = {$urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(),
-                          $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom()};
+          basis_data_i = {
+            $urandom(),
+            $urandom(),
+            $urandom(),
+            $urandom(),
+            $urandom(),
+            $urandom(),
+            $urandom(),
+            $urandom(),
+            $urandom(),
+            $urandom(),
+            $urandom(),
+            $urandom()
+          };
           @(negedge clk_i);
         end
         basis_write_i = 1'b1;
-        basis_page_i = page[0];
-        basis_addr_i = BasisAddrW'(n);
-        basis_data_i = plan_rows[b*FramesMax+n];
+        basis_page_i  = page[0];
+        basis_addr_i  = BasisAddrW'(n);
+        basis_data_i  = plan_rows[b*FramesMax+n];
         @(negedge clk_i);
         basis_write_i = 1'b0;
       end
@@ -430,9 +454,11 @@ module tb_filter;
       for (int p = 0; p < plan[b].pixels; p++) begin
         for (int n = 0; n < plan[b].frames; n++) begin
           cfi_ecf_filt_in_t beat;
-          while (gap_percent > 0 && $urandom_range(99) < gap_percent) begin
+          while (gap_percent > 0 && $urandom_range(
+              99
+          ) < gap_percent) begin
             s_valid_i = 1'b0;
-            s_beat_i = {$urandom(), $urandom(), $urandom(), $urandom()};
+            s_beat_i  = {$urandom(), $urandom(), $urandom(), $urandom()};
             @(negedge clk_i);
           end
           // the block parameters count only on the block's first beat
@@ -484,10 +510,28 @@ module tb_filter;
         end else begin
           automatic expected_t e = expected_filter.pop_front();
           if (filt_beat !== e.beat) begin
-            fail($sformatf("filter beat %0d: y %0d %0d mark %b gain %0d rank %0d, expected y %0d %0d mark %b gain %0d rank %0d",
-                           filter_checked, $signed(filt_beat.y.i), $signed(filt_beat.y.q), filt_beat.mark,
-                           filt_beat.gain, filt_beat.rank, $signed(e.beat.y.i), $signed(e.beat.y.q),
-                           e.beat.mark, e.beat.gain, e.beat.rank));
+            fail($sformatf(
+                 "filter beat %0d: y %0d %0d mark %b gain %0d rank %0d, expected y %0d %0d mark %b gain %0d rank %0d",
+                 filter_checked,
+                 $signed(
+                     filt_beat.y.i
+                 ),
+                 $signed(
+                     filt_beat.y.q
+                 ),
+                 filt_beat.mark,
+                 filt_beat.gain,
+                 filt_beat.rank,
+                 $signed(
+                     e.beat.y.i
+                 ),
+                 $signed(
+                     e.beat.y.q
+                 ),
+                 e.beat.mark,
+                 e.beat.gain,
+                 e.beat.rank
+                 ));
           end
           filter_checked++;
         end
@@ -498,8 +542,16 @@ module tb_filter;
         end else begin
           automatic expected_t e = expected_axis.pop_front();
           if (m_axis_tdata_o !== e.tdata || m_axis_tuser_o !== e.tuser || m_axis_tlast_o !== e.tlast) begin
-            fail($sformatf("output beat %0d: tdata %h tuser %b tlast %b, expected %h %b %b", axis_checked,
-                           m_axis_tdata_o, m_axis_tuser_o, m_axis_tlast_o, e.tdata, e.tuser, e.tlast));
+            fail($sformatf(
+                 "output beat %0d: tdata %h tuser %b tlast %b, expected %h %b %b",
+                 axis_checked,
+                 m_axis_tdata_o,
+                 m_axis_tuser_o,
+                 m_axis_tlast_o,
+                 e.tdata,
+                 e.tuser,
+                 e.tlast
+                 ));
           end
           axis_checked++;
         end
@@ -522,8 +574,10 @@ module tb_filter;
 
   always @(posedge clk_i) begin
     if (rst_ni && u_filter.u_check.checked) begin
-      if (u_filter.u_check.ratio > worst_orthogonality) worst_orthogonality = u_filter.u_check.ratio;
-      if (u_filter.u_check.rounding_ratio > worst_rounding) worst_rounding = u_filter.u_check.rounding_ratio;
+      if (u_filter.u_check.ratio > worst_orthogonality)
+        worst_orthogonality = u_filter.u_check.ratio;
+      if (u_filter.u_check.rounding_ratio > worst_rounding)
+        worst_rounding = u_filter.u_check.rounding_ratio;
     end
   end
 
@@ -561,10 +615,15 @@ module tb_filter;
     if (released != expected_blocks)
       fail($sformatf("%s: %0d page releases for %0d blocks", name, released, expected_blocks));
     if (blocks_done_seen != expected_blocks)
-      fail($sformatf("%s: %0d block done pulses for %0d blocks", name, blocks_done_seen, expected_blocks));
+      fail($sformatf(
+           "%s: %0d block done pulses for %0d blocks", name, blocks_done_seen, expected_blocks));
     if (saturated_seen != expected_saturated)
-      fail($sformatf("%s: %0d saturation pulses for %0d saturated samples", name, saturated_seen,
-                     expected_saturated));
+      fail($sformatf(
+           "%s: %0d saturation pulses for %0d saturated samples",
+           name,
+           saturated_seen,
+           expected_saturated
+           ));
     $display("%s: %0d blocks, %0d samples checked, %0d saturated", name, expected_blocks,
              axis_checked - first_sample, saturated_seen);
     plan.delete();
@@ -600,14 +659,14 @@ module tb_filter;
     block_t b;
     b.frames = 8;
     b.pixels = 1;
-    b.rank = 3;
-    b.gain = 0;
-    b.basis = BasisOrthonormal;
-    b.data = DataRandom;
+    b.rank   = 3;
+    b.gain   = 0;
+    b.basis  = BasisOrthonormal;
+    b.data   = DataRandom;
     add_block(b);
     latency_accept_cycle = -1;
     latency_filter_cycle = -1;
-    latency_axis_cycle = -1;
+    latency_axis_cycle   = -1;
     fork
       run_plan("latency");
       begin
@@ -615,20 +674,28 @@ module tb_filter;
         // seen for the first time rose on the edge before
         while (latency_axis_cycle < 0) begin
           @(posedge clk_i);
-          if (s_valid_i && s_ready_o && s_beat_i.beat.mark.pixel_last) latency_accept_cycle = int'($time / 2);
+          if (s_valid_i && s_ready_o && s_beat_i.beat.mark.pixel_last)
+            latency_accept_cycle = int'($time / 2);
           if (filt_valid && latency_filter_cycle < 0) latency_filter_cycle = int'($time / 2) - 1;
           if (m_axis_tvalid_o && latency_axis_cycle < 0) latency_axis_cycle = int'($time / 2) - 1;
         end
       end
     join
-    $display("latency: first filtered sample %0d cycles, first output beat %0d cycles after the pixel's last input",
-             latency_filter_cycle - latency_accept_cycle, latency_axis_cycle - latency_accept_cycle);
+    $display(
+        "latency: first filtered sample %0d cycles, first output beat %0d cycles after the pixel's last input",
+        latency_filter_cycle - latency_accept_cycle, latency_axis_cycle - latency_accept_cycle);
     if (latency_filter_cycle - latency_accept_cycle != PixelLatency)
-      fail($sformatf("filter latency %0d, expected %0d", latency_filter_cycle - latency_accept_cycle,
-                     PixelLatency));
+      fail($sformatf(
+           "filter latency %0d, expected %0d",
+           latency_filter_cycle - latency_accept_cycle,
+           PixelLatency
+           ));
     if (latency_axis_cycle - latency_filter_cycle != OutputLatency)
-      fail($sformatf("output latency %0d, expected %0d", latency_axis_cycle - latency_filter_cycle,
-                     OutputLatency));
+      fail($sformatf(
+           "output latency %0d, expected %0d",
+           latency_axis_cycle - latency_filter_cycle,
+           OutputLatency
+           ));
   endtask
 
   // a fixed N streamed without gaps must never stall
@@ -645,7 +712,8 @@ module tb_filter;
     count_stalls = 1'b1;
     run_plan($sformatf("throughput N=%0d", frames));
     count_stalls = 1'b0;
-    if (stall_cycles != 0) fail($sformatf("%0d input stall cycles at fixed N = %0d", stall_cycles, frames));
+    if (stall_cycles != 0)
+      fail($sformatf("%0d input stall cycles at fixed N = %0d", stall_cycles, frames));
   endtask
 
   // one stall when N falls, within the bound of the filter chapter
@@ -672,8 +740,7 @@ module tb_filter;
 
   initial begin
     int seed;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    void'($urandom(seed));
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     s_beat_i = '0;
     basis_page_i = 1'b0;
     basis_addr_i = '0;
@@ -710,11 +777,15 @@ module tb_filter;
     ready_percent = 30;
     write_gap_percent = 50;
     for (int i = 0; i < 12; i++) begin
-      automatic block_t b = random_block((i % 2) ? FramesMax : FramesMin + $urandom_range(FramesMax - FramesMin));
+      automatic
+      block_t
+      b = random_block(
+          (i % 2) ? FramesMax : FramesMin + $urandom_range(FramesMax - FramesMin)
+      );
       b.basis = (i % 3 == 0) ? BasisRaw : BasisLarge;
-      b.data = (i % 2) ? DataExtreme : DataFullScale;
-      b.gain = 15 - i;
-      b.rank = Vectors - (i % 3);
+      b.data  = (i % 2) ? DataExtreme : DataFullScale;
+      b.gain  = 15 - i;
+      b.rank  = Vectors - (i % 3);
       add_block(b);
     end
     run_plan("saturation");
@@ -725,17 +796,25 @@ module tb_filter;
       ready_percent = 20 + $urandom_range(80);
       write_gap_percent = $urandom_range(60);
       for (int i = 0; i < 8; i++) begin
-        automatic int frames = ($urandom_range(3) == 0) ? (($urandom_range(1) == 0) ? FramesMin : FramesMax)
-                                              : FramesMin + $urandom_range(FramesMax - FramesMin);
+        automatic
+        int
+        frames = ($urandom_range(
+            3
+        ) == 0) ? (($urandom_range(
+            1
+        ) == 0) ? FramesMin : FramesMax) : FramesMin + $urandom_range(
+            FramesMax - FramesMin
+        );
         add_block(random_block(frames));
       end
       run_plan($sformatf("random round %0d", round));
     end
 
     // reset in mid-traffic, then a clean run
-    gap_percent = 10;
+    gap_percent   = 10;
     ready_percent = 60;
-    for (int i = 0; i < 4; i++) add_block(random_block(FramesMin + $urandom_range(FramesMax - FramesMin)));
+    for (int i = 0; i < 4; i++)
+    add_block(random_block(FramesMin + $urandom_range(FramesMax - FramesMin)));
     fork
       begin
         fork
@@ -761,7 +840,8 @@ module tb_filter;
     saturated_seen = 0;
     expected_saturated = 0;
     reset_dut();
-    for (int i = 0; i < 6; i++) add_block(random_block(FramesMin + $urandom_range(FramesMax - FramesMin)));
+    for (int i = 0; i < 6; i++)
+    add_block(random_block(FramesMin + $urandom_range(FramesMax - FramesMin)));
     run_plan("after reset");
 
     $display("orthogonality: worst measure over bound %g, worst share of the rounding terms %g",
