@@ -25,8 +25,8 @@ module cfi_ecf_flt_sub
       ((BasisW + PieceA - 1) / PieceA) * ((ProjW + PieceB - 1) / PieceB)
   );
   localparam int unsigned ProductHighW = BasisW + ProjW - SplitAt + 1;
-  localparam int unsigned HighW = 40;
-  localparam int unsigned LowW = 35;
+  localparam int unsigned HighW = 38;
+  localparam int unsigned LowW = 34;
   localparam logic signed [LowW-1:0] RoundHalf = LowW'(1) <<< (SplitAt - 1);
   localparam logic signed [HighW-1:0] FiltMax = (HighW'(1) <<< (FiltW - 1)) - 1;
   localparam logic signed [HighW-1:0] FiltMin = -(HighW'(1) <<< (FiltW - 1));

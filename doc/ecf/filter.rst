@@ -62,11 +62,11 @@ With k = 0 every sum is empty and Y[n] = X[n]·2^12 exactly, so the filter passe
 Ranges and error
 ~~~~~~~~~~~~~~~~
 
-Neither saturation acts for a basis whose vectors have a norm below 1.99. A pixel has ||x|| ≤ 2^18 LSB
-(32 samples of magnitude 2^15.5 at most), so each part of c_j is at most 1.99·2^18 LSB, inside the s19.16
-range of 2^19. For a unit-norm, mutually orthogonal basis y is the projection of x onto the orthogonal
-complement plus rounding, so ``|y[n]| ≤ 2^18 + 1`` LSB, inside the s19.12 range. Only words that are far
-from an orthonormal basis can drive c or y into saturation.
+The coefficient never saturates for vectors of norm below 1.99. A pixel has ||x|| ≤ 2^18 LSB (32 samples
+of magnitude 2^15.5 at most), so each part of c_j is at most 1.99·2^18 LSB, inside the s19.16 range of 2^19.
+For a basis of unit-norm, mutually orthogonal vectors y is the projection of x onto the orthogonal complement
+plus rounding, so ``|y[n]| ≤ 2^18 + 1`` LSB, inside the s19.12 range, and y never saturates either. Only
+words far from an orthonormal basis can drive c or y into saturation.
 
 Against the exact result x - V_k V_k^H x of the stored basis, each part of y[n] is off by at most
 ``2^-13 + 2^-16.5 · sum over j < k of |v_j[n]|`` LSB, which is below 0.0002 LSB for unit vectors and k = 6.

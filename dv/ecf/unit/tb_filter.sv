@@ -120,6 +120,10 @@ module tb_filter;
     if (errors <= 20) $error("%s", message);
   endfunction
 
+  // saturations of c and y met in the expected values
+  int coef_saturations;
+  int filt_saturations;
+
   // integer formulas of the filter and output chapters
   function automatic longint saturate(longint value, int width);
     longint high = (longint'(1) <<< (width - 1)) - 1;
@@ -148,6 +152,7 @@ module tb_filter;
       end
       cr[j] = saturate((pr + 32) >>> 6, 36);
       ci[j] = saturate((pi + 32) >>> 6, 36);
+      if (j < rank && (cr[j] != (pr + 32) >>> 6 || ci[j] != (pi + 32) >>> 6)) coef_saturations++;
     end
     for (int n = 0; n < FramesMax; n++) begin
       longint sr = (longint'(xr[n]) <<< 38) + (longint'(1) <<< 25);
@@ -158,6 +163,7 @@ module tb_filter;
       end
       yr[n] = saturate(sr >>> 26, 32);
       yi[n] = saturate(si >>> 26, 32);
+      if (n < frames && (yr[n] != sr >>> 26 || yi[n] != si >>> 26)) filt_saturations++;
     end
   endfunction
 
@@ -846,6 +852,9 @@ module tb_filter;
 
     $display("orthogonality: worst measure over bound %g, worst share of the rounding terms %g",
              worst_orthogonality, worst_rounding);
+    $display("saturations in the expected values: %0d of c, %0d of y", coef_saturations,
+             filt_saturations);
+    if (coef_saturations == 0 || filt_saturations == 0) fail("c or y never saturated");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
