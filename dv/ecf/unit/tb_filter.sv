@@ -409,8 +409,9 @@ module tb_filter;
     @(negedge clk_i);
     for (int b = 0; b < plan.size(); b++) begin
       int page = b % 2;
-      while (!page_free[page]) @(negedge clk_i);
       // a page may be written in the cycle of its release, the write then lands after the last read
+      while (!page_free[page] && !(page_release_o && page_release_page_o == page[0]))
+      @(negedge clk_i);
       for (int n = 0; n < plan[b].frames; n++) begin
         while ($urandom_range(
             99
