@@ -1,0 +1,28 @@
+[tasks]
+prove
+data
+
+[options]
+prove: mode prove
+data: mode bmc
+data: depth 22
+
+[engines]
+prove: abc pdr
+data: abc bmc3
+
+[script]
+prove: read_slang --no-implicit-memories -DFORMAL -I . cfi_ecf_pkg.sv cfi_fifo.sv cfi_sram_1p.sv cfi_ecf_ingest.sv cfi_ecf_corner_turn.sv cfi_ecf_ct_formal.sv --top cfi_ecf_ct_formal
+data: read_slang --no-implicit-memories -DFORMAL -DCFI_FORMAL_DATA -I . cfi_ecf_pkg.sv cfi_fifo.sv cfi_sram_1p.sv cfi_ecf_ingest.sv cfi_ecf_corner_turn.sv cfi_ecf_ct_formal.sv --top cfi_ecf_ct_formal
+prep -top cfi_ecf_ct_formal
+prove: select -assert-count 23 t:$check r:FLAVOR=assert %i
+data: select -assert-count 25 t:$check r:FLAVOR=assert %i
+
+[files]
+rtl/cfi_assert.svh
+rtl/cfi_ecf_pkg.sv
+rtl/cfi_fifo.sv
+rtl/cfi_sram_1p.sv
+rtl/cfi_ecf_ingest.sv
+rtl/cfi_ecf_corner_turn.sv
+dv/ecf/formal/cfi_ecf_ct_formal.sv
