@@ -461,6 +461,83 @@ class cfi_ecf_model_selftest;
     expect_read("next beat offered", RegSaturated, 2);
   endfunction
 
+  // takes one block's beats as the model expects them, from its first candidate
+  static function void drain_block();
+    cfi_ecf_exp_block block;
+    block = model.blocks[0];
+    while (model.blocks.size() > 0 && model.blocks[0] == block) begin
+      cfi_ecf_out_beat_t expected;
+      string message;
+      tick();
+      model.out_valid();
+      expected = block.expected(block.taken);
+      message = model.out_beat(expected.tdata, expected.tuser, expected.tlast);
+      check_bit({"own beat accepted: ", message}, message == "");
+    end
+  endfunction
+
+  // warm start against ENABLE low cycles before, between and around the publication window
+  static function void warm_case();
+    cfi_ecf_exp_block block;
+    longint complete;
+    model = new(4);
+    now = 0;
+    tick();
+    load_start();
+    void'(write(RegStart, 1));
+    configure(8, 64, 4, 2, 2);
+    void'(write(RegControl, 32'h1));
+
+    // the first block starts from its page, the second from the first one's result
+    send_block(8, 64, 11);
+    send_block(8, 64, 12);
+    drain_block();
+    check_int("first warm-mode block starts cold", model.previous.results[0].started_warm, 0);
+    block = model.blocks[0];
+    drain_block();
+    check_int("second block candidates", block.results.size(), 1);
+    check_int("second block starts warm", block.results[0].started_warm, 1);
+    tick(10);
+    expect_read("warm-valid flag after the publications", RegStatus, 32'h40, 32'h40);
+
+    // an ENABLE low cycle after the publication clears the flag
+    void'(write(RegControl, 32'h0));
+    expect_read("flag cleared while disabled", RegStatus, 32'h0, 32'h40);
+    void'(write(RegControl, 32'h1));
+    send_block(8, 64, 13);
+    block = model.blocks[0];
+    drain_block();
+    check_int("block after a disable starts cold", block.results[0].started_warm, 0);
+    check_int("block after a disable candidates", block.results.size(), 1);
+
+    // ENABLE low before the earliest publication of the block before leaves the flag set
+    send_block(8, 64, 14);
+    void'(write(RegControl, 32'h0));
+    void'(write(RegControl, 32'h1));
+    send_block(8, 64, 15);
+    drain_block();
+    block = model.blocks[0];
+    drain_block();
+    check_int("disable before the publication window", block.results[0].started_warm, 1);
+    check_int("disable before the publication window, candidates", block.results.size(), 1);
+
+    // ENABLE low inside the window leaves both starts open until the beats tell them apart
+    send_block(8, 64, 16);
+    complete = now;
+    while (now < complete + 512 + 700) tick();
+    void'(write(RegControl, 32'h0));
+    void'(write(RegControl, 32'h1));
+    send_block(8, 64, 17);
+    drain_block();
+    block = model.blocks[0];
+    tick();
+    model.out_valid();
+    check_int("disable inside the window, candidates", block.results.size(), 2);
+    drain_block();
+    check_int("the beats pick the cold start", block.results.size(), 1);
+    check_int("the cold start is kept", block.results[0].started_warm, 0);
+  endfunction
+
   // x_p[n] = a_p (1 + i) for every n: C is rank one with eigenvector of equal elements
   static function void rank_one_case();
     cfi_ecf_solver_model solver;
@@ -571,6 +648,7 @@ class cfi_ecf_model_selftest;
     framing_cases();
     zero_block_case();
     saturation_case();
+    warm_case();
     rank_one_case();
     return failures;
   endfunction
