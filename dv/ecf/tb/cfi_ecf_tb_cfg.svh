@@ -18,6 +18,7 @@ class cfi_ecf_tb_cfg;
   int unsigned min_samples = 0;
   int unsigned max_iters = ItersMax;
 
+  // every field has a range of its own, so no sum or product here can wrap in a 32-bit solver
   constraint legal_c {
     frames inside {[FramesMin : FramesMax]};
     pixels inside {[PixelsMin : PixelsMax]};
@@ -25,9 +26,12 @@ class cfi_ecf_tb_cfg;
     vectors inside {[VectorsMin : VectorsMax]};
     vectors + 2 <= frames;
     iters inside {[ItersMin : ItersMax]};
-    rank + 2 <= vectors;
-    rank_min + 2 <= vectors;
-    rank_max + 2 <= vectors;
+    rank inside {[0 : VectorsMax - 2]};
+    rank_min inside {[0 : VectorsMax - 2]};
+    rank_max inside {[0 : VectorsMax - 2]};
+    rank <= vectors - 2;
+    rank_min <= vectors - 2;
+    rank_max <= vectors - 2;
     rank_min <= rank_max;
     tau < 65536;
     gain < 16;
@@ -39,12 +43,38 @@ class cfi_ecf_tb_cfg;
     iters <= max_iters;
   }
 
+  // Shapes are drawn through classes rather than dist, so that a solver which fixes each dist on its own
+  // cannot pick two weights that the block size rules out together
+  rand int unsigned frames_class;
+  rand int unsigned pixels_class;
+  rand int unsigned vectors_class;
+  rand int unsigned tau_class;
+  rand int unsigned gain_class;
+
   constraint shape_c {
-    frames dist {8 := 2, [9 : 15] := 2, 16 := 2, [17 : 31] := 2, 32 := 2};
-    pixels dist {64 := 2, [65 : 255] := 3, [256 : 1024] := 3, [1025 : 2047] := 1, 2048 := 1};
-    vectors dist {2 := 1, [3 : 7] := 3, 8 := 2};
-    tau dist {0 := 1, [1 : 255] := 2, [256 : 4095] := 4, [4096 : 65535] := 1};
-    gain dist {0 := 3, [1 : 3] := 3, [4 : 15] := 1};
+    frames_class inside {[0 : 4]};
+    pixels_class inside {[0 : 5]};
+    vectors_class inside {[0 : 3]};
+    tau_class inside {[0 : 3]};
+    gain_class inside {[0 : 2]};
+    frames_class == 0 -> frames == 8;
+    frames_class == 1 -> frames inside {[9 : 15]};
+    frames_class == 2 -> frames == 16;
+    frames_class == 3 -> frames inside {[17 : 31]};
+    frames_class == 4 -> frames == 32;
+    pixels_class == 0 -> pixels == 64;
+    pixels_class == 1 -> pixels inside {[65 : 255]};
+    pixels_class inside {2, 3} -> pixels inside {[256 : 1024]};
+    pixels_class == 4 -> pixels inside {[1025 : 2047]};
+    pixels_class == 5 -> pixels == 2048;
+    vectors_class == 0 -> vectors == 2;
+    vectors_class == 1 -> vectors inside {[3 : 7]};
+    vectors_class == 2 -> vectors == 8;
+    tau_class == 0 -> tau < 256;
+    tau_class == 1 -> tau inside {[256 : 4095]};
+    tau_class == 2 -> tau inside {[4096 : 16383]};
+    gain_class == 0 -> gain == 0;
+    gain_class == 1 -> gain inside {[1 : 3]};
   }
 
   function cfi_ecf_cfg_t value();

@@ -1,4 +1,6 @@
-module cfi_ecf_tb_dut (
+module cfi_ecf_tb_dut
+  import cfi_ecf_pkg::*;
+(
   input logic clk,
   cfi_ecf_clock_if clock_if,
   cfi_ecf_in_if in_if,
@@ -61,7 +63,8 @@ module cfi_ecf_tb_dut (
                    out_if.tvalid && $stable({out_if.tdata, out_if.tuser, out_if.tlast}))
   else $error("m_axis beat withdrawn or changed before it was taken");
 
-  // apb: no wait state out of reset, error response only in access phases, read data known
+  // apb: no wait state out of reset, error response only in access phases, read data known outside the
+  // start-basis window, whose words are undefined until written
   apb_no_wait :
   assert property (@(posedge clk) rst_n && $past(rst_n) && apb_if.psel && apb_if.penable |->
                    apb_if.pready)
@@ -74,8 +77,8 @@ module cfi_ecf_tb_dut (
 
   apb_read_known :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   apb_if.psel && apb_if.penable && apb_if.pready && !apb_if.pwrite |->
-                   !$isunknown(apb_if.prdata))
-  else $error("PRDATA unknown at a completed read");
+                   apb_if.psel && apb_if.penable && apb_if.pready && !apb_if.pwrite &&
+                   apb_if.paddr < RegStartBase |-> !$isunknown(apb_if.prdata))
+  else $error("PRDATA unknown at a completed read of %03h", apb_if.paddr);
 
 endmodule

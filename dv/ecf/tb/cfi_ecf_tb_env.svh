@@ -59,6 +59,7 @@ class cfi_ecf_tb_env;
     if ($value$plusargs("gaps=%d", value)) driver.gap_percent = value;
     if ($value$plusargs("ready=%d", value)) sink.ready_percent = value;
     if ($value$plusargs("stalls=%d", value)) sink.stall_percent = value;
+    if ($value$plusargs("error_limit=%d", value)) cfi_ecf_tb_report::limit = value;
   endfunction
 
   function void error(string text);

@@ -44,15 +44,13 @@ class cfi_ecf_test_basis extends cfi_ecf_test_base;
     env.write_reg(RegIrqStatus, 32'h3F);
     env.load_basis(1, int'(cfg.frames), 1);
 
-    // the page of a pending request
+    // a block in flight on page 0 after a request moved the active set to page 1
+    send_blocks(cfg, 1);
+    wait_blocks_complete(1);
     cfg.start_page = 1'b1;
     env.program_cfg(cfg);
     env.commit();
     write_expect(1, 0, 0, $urandom, 1, "page of a pending request");
-
-    // a block in flight on page 0 after the request moved the active set to page 1
-    send_blocks(cfg, 1);
-    wait_blocks_complete(1);
     send_blocks(cfg, 1);
     wait_position(4);
     write_expect(0, 2, 5, $urandom, 1, "page of a block in flight");

@@ -68,6 +68,23 @@ class cfi_ecf_test_corner extends cfi_ecf_test_base;
         send_block(cfg, DataClutter, FaultCutShort, 300);
         send_blocks(cfg, 2);
       end
+      // saturated samples held on the output: counted once each is taken, not before
+      "saturate_hold": begin
+        logic [31:0] data;
+        cfg = cfi_ecf_tb_cfg::fixed(8, 64, 2, 1, 0);
+        cfg.gain = 4'd15;
+        env.setup(cfg);
+        env.write_reg(RegIrqEnable, 32'(IrqDoneMask));
+        env.sink.hold = 1;
+        send_block(cfg, DataFullScale);
+        while (env.out_vif.tvalid !== 1'b1) env.wait_cycles(1);
+        env.wait_cycles(200);
+        env.read(RegSaturated, data);
+        env.read(RegIrqStatus, data);
+        env.sink.hold = 0;
+        env.wait_drained();
+        expect_counter(RegSaturated, 512, "saturated samples");
+      end
       default: error($sformatf("corner: no case %s", name));
     endcase
     env.wait_drained();

@@ -72,6 +72,7 @@ class cfi_ecf_test_framing extends cfi_ecf_test_base;
         good();
       end
       "stray_before_first": begin
+        env.wait_stream_idle();
         env.disable_block();
         env.wait_drained();
         env.enable();

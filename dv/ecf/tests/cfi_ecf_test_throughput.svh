@@ -1,5 +1,5 @@
-// back-to-back blocks with the output unstalled: no input stall while T(N, K, I) <= P·N, and the stated
-// stall per block otherwise
+// back-to-back blocks with the output unstalled: no input stall while T(N, K, I) <= P·N, and T - P·N per
+// block otherwise
 class cfi_ecf_test_throughput extends cfi_ecf_test_base;
 
   cfi_ecf_tb_cfg random_cfg;
@@ -33,8 +33,8 @@ class cfi_ecf_test_throughput extends cfi_ecf_test_base;
     end
     size = int'(cfg.frames) * int'(cfg.pixels);
     expected_stall = cfi_ecf_tb_timing::block_stall(cfg);
-    $display("throughput: %s, S=%0d, T=%0d (J(K) taken as %0d), hold=%0d, stall per block %0d",
-             cfi_ecf_cfg_string(cfg), size, cfi_ecf_tb_timing::solve_of(cfg), cfi_ecf_tb_timing::JacobiBound,
+    $display("throughput: %s, S=%0d, T=%0d, hold=%0d, stall per block %0d",
+             cfi_ecf_cfg_string(cfg), size, cfi_ecf_tb_timing::solve_of(cfg),
              cfi_ecf_tb_timing::hold_time(int'(cfg.frames), int'(cfg.vectors), int'(cfg.iters)), expected_stall);
     env.sink.ready_percent = 100;
     env.driver.gap_percent = 0;
