@@ -41,9 +41,9 @@ package cfi_ecf_pkg;
   localparam int unsigned StartRowW = VectorsMax * StartWordW;
   localparam int unsigned StartAddrW = 6;
 
-  // published basis, s1.22 parts, one row holds element n of every vector
-  localparam int unsigned BasisW = 24;
-  localparam int unsigned BasisFrac = 22;
+  // published basis, s1.26 parts, one row holds element n of every vector
+  localparam int unsigned BasisW = 28;
+  localparam int unsigned BasisFrac = 26;
   localparam int unsigned BasisWordW = 2 * BasisW;
   localparam int unsigned BasisRowW = VectorsMax * BasisWordW;
   localparam int unsigned BasisAddrW = 5;
