@@ -1,9 +1,10 @@
 `include "cfi_assert.svh"
 
 module cfi_ecf_jac_angle #(
-    parameter  int unsigned TagW = 3,
-    localparam int unsigned HW   = 32,
-    localparam int unsigned RotW = 25
+    parameter int unsigned TagW = 3,
+    parameter int unsigned HW = 38,
+    parameter int unsigned RotW = 29,
+    parameter int unsigned RotFrac = 27
 ) (
     input  logic                   clk_i,
     input  logic                   rst_ni,
@@ -26,35 +27,39 @@ module cfi_ecf_jac_angle #(
   localparam int unsigned MantW = 26;
   localparam int unsigned ExpW = 8;
   localparam int unsigned DeltaW = HW + 1;
+  localparam int unsigned SplitW = 20;
+  localparam int unsigned LowProdW = DeltaW + SplitW + 1;
+  localparam int unsigned HighProdW = 2 * DeltaW - SplitW;
   localparam int unsigned SquareW = 2 * HW;
-  localparam int unsigned RadiusW = 66;
+  localparam int unsigned RadiusW = 2 * HW + 2;
   localparam int unsigned HalfW = 6;
   localparam int unsigned ProdW = DeltaW + MantW + 1;
   localparam int unsigned AngleW = 28;
   localparam int unsigned HalfAngleW = 29;
   localparam int unsigned HalfProdW = AngleW + MantW + 1;
   localparam int unsigned AngleFrac = 26;
-  localparam int unsigned RotFrac = 23;
+  localparam int unsigned HalfShift = 3 * AngleFrac / 2 - RotFrac;
   localparam logic signed [RotW-1:0] One = RotW'(1) <<< RotFrac;
 
   // stage 1, pivot entries
-  logic [2:0] valid_q;
-  logic [TagW-1:0] tag_q[3];
-  logic identity_q[3];
+  logic [3:0] valid_q;
+  logic [TagW-1:0] tag_q[4];
+  logic identity_q[4];
   logic signed [DeltaW-1:0] delta_q;
   logic signed [HW-1:0] off_re_q;
   logic signed [HW-1:0] off_im_q;
   logic off_conj_q;
 
-  // stage 2, squares and signs
-  logic [SquareW-1:0] delta_square_q;
-  logic [SquareW-1:0] re_square_q;
-  logic [SquareW-1:0] im_square_q;
-  logic [DeltaW-1:0] delta_abs_q[2:3];
-  logic signed [DeltaW-1:0] signed_re_q[2:3];
-  logic signed [DeltaW-1:0] signed_im_q[2:3];
+  // stages 2 and 3, squares of δ, hr and hi in two partial products each, and signs
+  logic signed [DeltaW-1:0] square_in[3];
+  logic signed [LowProdW-1:0] low_prod_q[3];
+  logic signed [HighProdW-1:0] high_prod_q[3];
+  logic [SquareW-1:0] square_q[3];
+  logic [DeltaW-1:0] delta_abs_q[2:4];
+  logic signed [DeltaW-1:0] signed_re_q[2:4];
+  logic signed [DeltaW-1:0] signed_im_q[2:4];
 
-  // stage 3, r2
+  // stage 4, r2
   logic [RadiusW-1:0] radius_q;
 
   // held across the first reciprocal square root
@@ -68,7 +73,7 @@ module cfi_ecf_jac_angle #(
   logic [MantW-1:0] radius_mant;
   logic signed [ExpW-1:0] radius_exp;
 
-  // stages 14 to 16, double angle
+  // stages 15 to 17, double angle
   logic [2:0] angle_valid_q;
   logic [TagW-1:0] angle_tag_q[3];
   logic angle_identity_q[3];
@@ -95,7 +100,7 @@ module cfi_ecf_jac_angle #(
   logic [MantW-1:0] half_mant;
   logic signed [ExpW-1:0] half_exp;
 
-  // stages 27 and 28, half angle
+  // stages 28 and 29, half angle
   logic out_valid_q;
   logic [TagW-1:0] out_tag_q;
   logic out_identity_q;
@@ -118,6 +123,16 @@ module cfi_ecf_jac_angle #(
   logic signed [HalfProdW-1:0] sin_re_long;
   logic signed [HalfProdW-1:0] sin_im_long;
 
+  function automatic logic [SquareW-1:0] square_sum(logic signed [HighProdW-1:0] high,
+                                                    logic signed [LowProdW-1:0] low);
+    // the square is below 2^76, so the top bits of the sum are dropped
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic signed [2*DeltaW-1:0] sum;
+    /* verilator lint_on UNUSEDSIGNAL */
+    sum = ((2 * DeltaW)'(high) <<< SplitW) + (2 * DeltaW)'(low);
+    return sum[SquareW-1:0];
+  endfunction
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
@@ -125,7 +140,7 @@ module cfi_ecf_jac_angle #(
       out_valid_q <= 1'b0;
       valid_o <= 1'b0;
     end else begin
-      valid_q <= {valid_q[1:0], valid_i};
+      valid_q <= {valid_q[2:0], valid_i};
       angle_valid_q <= {angle_valid_q[1:0], radius_valid};
       out_valid_q <= half_valid;
       valid_o <= out_valid_q;
@@ -144,29 +159,48 @@ module cfi_ecf_jac_angle #(
     end
   end
 
-  // stage 2, the sign of delta and the conjugate flag fold into sign(δ)·h
+  // stage 2, x^2 = x·x_high·2^20 + x·x_low, and the sign of δ and the conjugate flag fold into sign(δ)·h
+  assign square_in[0] = delta_q;
+  assign square_in[1] = DeltaW'(off_re_q);
+  assign square_in[2] = DeltaW'(off_im_q);
+
   always_ff @(posedge clk_i) begin
     if (valid_q[0]) begin
       tag_q[1] <= tag_q[0];
       identity_q[1] <= identity_q[0];
-      delta_square_q <= SquareW'(delta_q * delta_q);
-      re_square_q <= SquareW'(off_re_q * off_re_q);
-      im_square_q <= SquareW'(off_im_q * off_im_q);
+      for (int unsigned n = 0; n < 3; n++) begin
+        low_prod_q[n]  <= square_in[n] * $signed({1'b0, square_in[n][SplitW-1:0]});
+        high_prod_q[n] <= square_in[n] * $signed(square_in[n][DeltaW-1:SplitW]);
+      end
       delta_abs_q[2] <= delta_q[DeltaW-1] ? -delta_q : delta_q;
       signed_re_q[2] <= delta_q[DeltaW-1] ? -DeltaW'(off_re_q) : DeltaW'(off_re_q);
       signed_im_q[2] <= (delta_q[DeltaW-1] ^ off_conj_q) ? -DeltaW'(off_im_q) : DeltaW'(off_im_q);
     end
   end
 
-  // stage 3
+  // stage 3, squares
   always_ff @(posedge clk_i) begin
     if (valid_q[1]) begin
       tag_q[2] <= tag_q[1];
       identity_q[2] <= identity_q[1];
-      radius_q <= RadiusW'(delta_square_q) + (RadiusW'(re_square_q) << 2) + (RadiusW'(im_square_q) << 2);
+      for (int unsigned n = 0; n < 3; n++) begin
+        square_q[n] <= square_sum(high_prod_q[n], low_prod_q[n]);
+      end
       delta_abs_q[3] <= delta_abs_q[2];
       signed_re_q[3] <= signed_re_q[2];
       signed_im_q[3] <= signed_im_q[2];
+    end
+  end
+
+  // stage 4
+  always_ff @(posedge clk_i) begin
+    if (valid_q[2]) begin
+      tag_q[3] <= tag_q[2];
+      identity_q[3] <= identity_q[2];
+      radius_q <= RadiusW'(square_q[0]) + (RadiusW'(square_q[1]) << 2) + (RadiusW'(square_q[2]) << 2);
+      delta_abs_q[4] <= delta_abs_q[3];
+      signed_re_q[4] <= signed_re_q[3];
+      signed_im_q[4] <= signed_im_q[3];
     end
   end
 
@@ -175,7 +209,7 @@ module cfi_ecf_jac_angle #(
   ) u_radius_rsqrt (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .valid_i(valid_q[2]),
+      .valid_i(valid_q[3]),
       .x_i    (radius_q),
       .valid_o(radius_valid),
       .mant_o (radius_mant),
@@ -183,11 +217,11 @@ module cfi_ecf_jac_angle #(
   );
 
   always_ff @(posedge clk_i) begin
-    delta_abs_hold_q[0] <= delta_abs_q[3];
-    signed_re_hold_q[0] <= signed_re_q[3];
-    signed_im_hold_q[0] <= signed_im_q[3];
-    tag_hold_q[0] <= tag_q[2];
-    identity_hold_q[0] <= identity_q[2];
+    delta_abs_hold_q[0] <= delta_abs_q[4];
+    signed_re_hold_q[0] <= signed_re_q[4];
+    signed_im_hold_q[0] <= signed_im_q[4];
+    tag_hold_q[0] <= tag_q[3];
+    identity_hold_q[0] <= identity_q[3];
     for (int unsigned s = 1; s < RsqrtLatency; s++) begin
       delta_abs_hold_q[s] <= delta_abs_hold_q[s-1];
       signed_re_hold_q[s] <= signed_re_hold_q[s-1];
@@ -197,7 +231,7 @@ module cfi_ecf_jac_angle #(
     end
   end
 
-  // stage 14, |δ|·u and sign(δ)·h·u, k = -26 - eu
+  // stage 15, |δ|·u and sign(δ)·h·u, k = -26 - eu
   assign radius_half = HalfW'(-radius_exp - ExpW'(MantW));
 
   always_ff @(posedge clk_i) begin
@@ -211,7 +245,7 @@ module cfi_ecf_jac_angle #(
     end
   end
 
-  // stage 15, shift by k - 1, the factor 2 of sin 2θ rides on the shift
+  // stage 16, shift by k - 1, the factor 2 of sin 2θ rides on the shift
   assign shift_less = angle_shift_q == '0 ? '0 : angle_shift_q - 1'b1;
 
   always_ff @(posedge clk_i) begin
@@ -224,7 +258,7 @@ module cfi_ecf_jac_angle #(
     end
   end
 
-  // stage 16, rounding and 2(1 + cos 2θ)
+  // stage 17, rounding and 2(1 + cos 2θ)
   assign cos_round = (cos_shift_q + 1'b1) >> 1;
   assign sin_re_round = (sin_re_shift_q + 1'b1) >>> 1;
   assign sin_im_round = (sin_im_shift_q + 1'b1) >>> 1;
@@ -270,7 +304,7 @@ module cfi_ecf_jac_angle #(
     end
   end
 
-  // stage 27, (1 + cos 2θ)·w and sin 2θ·w, k2 = 14 shifts by 30 and k2 = 13 by 29
+  // stage 28, (1 + cos 2θ)·w and sin 2θ·w, the result shifts by 12 + k2 with k2 = 13 or 14
   always_ff @(posedge clk_i) begin
     if (half_valid) begin
       out_tag_q <= tag_half_q[RsqrtLatency-1];
@@ -283,10 +317,10 @@ module cfi_ecf_jac_angle #(
     end
   end
 
-  // stage 28, rounding to s1.23
-  assign cos_long = out_long_q ? cos_half_q >> (RotFrac + 6) : cos_half_q >> (RotFrac + 5);
-  assign sin_re_long = out_long_q ? sin_re_half_q >>> (RotFrac + 6) : sin_re_half_q >>> (RotFrac + 5);
-  assign sin_im_long = out_long_q ? sin_im_half_q >>> (RotFrac + 6) : sin_im_half_q >>> (RotFrac + 5);
+  // stage 29, rounding to s1.27
+  assign cos_long = out_long_q ? cos_half_q >> (HalfShift + 13) : cos_half_q >> (HalfShift + 12);
+  assign sin_re_long = out_long_q ? sin_re_half_q >>> (HalfShift + 13) : sin_re_half_q >>> (HalfShift + 12);
+  assign sin_im_long = out_long_q ? sin_im_half_q >>> (HalfShift + 13) : sin_im_half_q >>> (HalfShift + 12);
 
   always_ff @(posedge clk_i) begin
     if (out_valid_q) begin

@@ -1,9 +1,10 @@
 `include "cfi_assert.svh"
 
 module cfi_ecf_jac_rotate #(
-    parameter  int unsigned TagW = 5,
-    localparam int unsigned HW   = 32,
-    localparam int unsigned RotW = 25
+    parameter int unsigned TagW = 5,
+    parameter int unsigned HW = 38,
+    parameter int unsigned RotW = 29,
+    parameter int unsigned RotFrac = 27
 ) (
     input  logic                                clk_i,
     input  logic                                rst_ni,
@@ -21,7 +22,6 @@ module cfi_ecf_jac_rotate #(
 
   localparam int unsigned ProdW = HW + RotW;
   localparam int unsigned SumW = ProdW + 2;
-  localparam int unsigned RotFrac = 23;
   localparam logic signed [SumW-1:0] Half = SumW'(1) <<< (RotFrac - 1);
   localparam int unsigned Products = 12;
   localparam int unsigned RotCos = 0;
@@ -61,7 +61,7 @@ module cfi_ecf_jac_rotate #(
   logic signed [HW-1:0] out_im[2][2];
 
   function automatic logic signed [HW-1:0] round_sum(logic signed [SumW-1:0] sum);
-    // the sum wraps to 32 bits
+    // the sum wraps to HW bits
     /* verilator lint_off UNUSEDSIGNAL */
     logic signed [SumW-1:0] rounded;
     /* verilator lint_on UNUSEDSIGNAL */

@@ -3,36 +3,39 @@
 module cfi_ecf_jacobi
   import cfi_ecf_pkg::*;
 #(
-    localparam int unsigned HW = 32
+    localparam int unsigned HW = 38,
+    localparam int unsigned TraceNW = 30,
+    localparam int unsigned QOutW = 28,
+    localparam int unsigned QOutFrac = 26
 ) (
-    input  logic                                                          clk_i,
-    input  logic                                                          rst_ni,
-    input  logic                                                          h_write_i,
-    input  logic         [VectorIdxW-1:0]                                 h_row_i,
-    input  logic         [VectorIdxW-1:0]                                 h_col_i,
-    input  logic signed  [        HW-1:0]                                 h_re_i,
-    input  logic signed  [        HW-1:0]                                 h_im_i,
-    input  logic                                                          start_i,
-    input  logic         [VectorsMax-1:0]                                 zero_i,
-    input  logic         [     RitzW-1:0]                                 trace_i,
-    input  cfi_ecf_cfg_t                                                  cfg_i,
-    output logic                                                          busy_o,
-    output logic                                                          done_o,
-    output logic         [VectorsMax-1:0][VectorsMax-1:0][BasisWordW-1:0] q_o,
-    output logic         [VectorsMax-1:0][VectorIdxW-1:0]                 order_o,
-    output logic         [VectorsMax-1:0][     RitzW-1:0]                 ritz_o,
-    output logic         [  VectorsW-1:0]                                 zero_count_o,
-    output logic         [     RankW-1:0]                                 rank_o
+    input  logic                                                       clk_i,
+    input  logic                                                       rst_ni,
+    input  logic                                                       h_write_i,
+    input  logic         [VectorIdxW-1:0]                              h_row_i,
+    input  logic         [VectorIdxW-1:0]                              h_col_i,
+    input  logic signed  [        HW-1:0]                              h_re_i,
+    input  logic signed  [        HW-1:0]                              h_im_i,
+    input  logic                                                       start_i,
+    input  logic         [VectorsMax-1:0]                              zero_i,
+    input  logic         [   TraceNW-1:0]                              trace_i,
+    input  cfi_ecf_cfg_t                                               cfg_i,
+    output logic                                                       busy_o,
+    output logic                                                       done_o,
+    output logic         [VectorsMax-1:0][VectorsMax-1:0][2*QOutW-1:0] q_o,
+    output logic         [VectorsMax-1:0][VectorIdxW-1:0]              order_o,
+    output logic         [VectorsMax-1:0][     RitzW-1:0]              ritz_o,
+    output logic         [  VectorsW-1:0]                              zero_count_o,
+    output logic         [     RankW-1:0]                              rank_o
 );
 
   localparam int unsigned Sweeps = 5;
   localparam int unsigned Pairs = VectorsMax / 2;
   localparam int unsigned PairW = $clog2(Pairs);
   localparam int unsigned Entries = VectorsMax * (VectorsMax + 1) / 2;
-  localparam int unsigned QW = 26;
-  localparam int unsigned QFrac = 24;
-  localparam int unsigned RotW = 25;
-  localparam int unsigned RotFrac = 23;
+  localparam int unsigned QW = 30;
+  localparam int unsigned QFrac = 28;
+  localparam int unsigned RotW = 29;
+  localparam int unsigned RotFrac = 27;
   localparam int unsigned RoundW = 6;
   localparam int unsigned BlocksMax = Pairs * (Pairs + 1) / 2 + Pairs * Pairs;
   localparam int unsigned BlockIdxW = $clog2(BlocksMax);
@@ -41,6 +44,7 @@ module cfi_ecf_jacobi
   localparam int unsigned EngineTagW = BlockTagW + 1;
   localparam logic signed [RotW-1:0] RotOne = RotW'(1) <<< RotFrac;
   localparam logic [QW-1:0] QOne = QW'(1) << QFrac;
+  localparam logic signed [QW-1:0] QOutHalf = QW'(1) << (QFrac - QOutFrac - 1);
 
   // block of the rotation engine, an H block (p <= q) or rows 2p, 2p+1 and columns 2q, 2q+1 of Q
   typedef struct packed {
@@ -205,7 +209,7 @@ module cfi_ecf_jacobi
   logic [VectorsMax-1:0] active_q;
   logic [VectorsMax-1:0] position_active_q;
   logic [VectorsMax-1:0][VectorIdxW-1:0] position_index_q;
-  logic [RitzW-1:0] trace_q;
+  logic [TraceNW-1:0] trace_q;
   cfi_ecf_cfg_t cfg_q;
 
   // angle issue
@@ -421,7 +425,10 @@ module cfi_ecf_jacobi
       && diag_ready_q[2*angle_pair_q] && diag_ready_q[2*angle_pair_q+1] && off_ready_q[angle_pair_q];
 
   cfi_ecf_jac_angle #(
-      .TagW(AngleTagW)
+      .TagW   (AngleTagW),
+      .HW     (HW),
+      .RotW   (RotW),
+      .RotFrac(RotFrac)
   ) u_angle (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
@@ -499,7 +506,10 @@ module cfi_ecf_jacobi
                                        : rotation_q[issue_bank][issue_block.p];
 
   cfi_ecf_jac_rotate #(
-      .TagW(EngineTagW)
+      .TagW   (EngineTagW),
+      .HW     (HW),
+      .RotW   (RotW),
+      .RotFrac(RotFrac)
   ) u_rotate (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -589,8 +599,8 @@ module cfi_ecf_jacobi
       end
 
       assign q_o[r][y] = {
-        BasisW'((q_im_q[r][y] + QW'(2)) >>> (QFrac - BasisFrac)),
-        BasisW'((q_re_q[r][y] + QW'(2)) >>> (QFrac - BasisFrac))
+        QOutW'((q_im_q[r][y] + QOutHalf) >>> (QFrac - QOutFrac)),
+        QOutW'((q_re_q[r][y] + QOutHalf) >>> (QFrac - QOutFrac))
       };
     end
   end
@@ -604,7 +614,10 @@ module cfi_ecf_jacobi
     end
   end
 
-  cfi_ecf_rank u_rank (
+  cfi_ecf_rank #(
+      .HW     (HW),
+      .TraceNW(TraceNW)
+  ) u_rank (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .start_i (rank_start),

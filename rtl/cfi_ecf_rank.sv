@@ -3,14 +3,15 @@
 module cfi_ecf_rank
   import cfi_ecf_pkg::*;
 #(
-    localparam int unsigned HW = 32
+    parameter int unsigned HW = 38,
+    parameter int unsigned TraceNW = 30
 ) (
     input  logic                                          clk_i,
     input  logic                                          rst_ni,
     input  logic                                          start_i,
     input  logic         [VectorsMax-1:0][        HW-1:0] diag_i,
     input  logic         [VectorsMax-1:0]                 active_i,
-    input  logic         [     RitzW-1:0]                 trace_i,
+    input  logic         [   TraceNW-1:0]                 trace_i,
     input  cfi_ecf_cfg_t                                  cfg_i,
     output logic                                          done_o,
     output logic         [VectorsMax-1:0][VectorIdxW-1:0] order_o,
@@ -19,12 +20,14 @@ module cfi_ecf_rank
 );
 
   localparam int unsigned DiagFrac = 6;
-  localparam int unsigned KeyW = RitzW + 1;
+  localparam int unsigned ValueW = 30;
+  localparam int unsigned ValueFrac = 6;
+  localparam int unsigned KeyW = ValueW + 1;
   localparam int unsigned Layers = VectorsMax;
   localparam int unsigned LayerW = $clog2(Layers + 1);
-  localparam int unsigned ThresholdW = TauW + RitzW;
+  localparam int unsigned ThresholdW = TauW + TraceNW;
   localparam int unsigned CountW = VectorIdxW + 1;
-  localparam logic signed [HW-1:0] RitzMax = (HW'(1) <<< RitzW) - 1;
+  localparam logic signed [HW-1:0] ValueMax = (HW'(1) <<< ValueW) - 1;
 
   typedef enum logic [1:0] {
     Idle,
@@ -44,19 +47,20 @@ module cfi_ecf_rank
   logic [VectorsMax-1:0][KeyW-1:0] key_next;
   logic [VectorsMax-1:0][VectorIdxW-1:0] index_next;
   logic [CountW-1:0] leading;
+  logic [VectorsMax-1:0][RitzW:0] ritz;
   logic [RankW-1:0] adaptive;
 
-  // key {active, RITZ}, RITZ = min(max(R(diag, 6), 0), 2^24 - 1)
+  // key {active, ritz}, ritz = min(max(R(diag, 6), 0), 2^30 - 1)
   always_comb begin
     for (int unsigned j = 0; j < VectorsMax; j++) begin
       logic signed [HW-1:0] rounded;
       rounded = ($signed(diag_i[j]) + HW'(1 << (DiagFrac - 1))) >>> DiagFrac;
       if (!active_i[j] || rounded < 0) begin
-        key_start[j] = {active_i[j], RitzW'(0)};
-      end else if (rounded > RitzMax) begin
-        key_start[j] = {1'b1, RitzMax[RitzW-1:0]};
+        key_start[j] = {active_i[j], ValueW'(0)};
+      end else if (rounded > ValueMax) begin
+        key_start[j] = {1'b1, ValueMax[ValueW-1:0]};
       end else begin
-        key_start[j] = {1'b1, rounded[RitzW-1:0]};
+        key_start[j] = {1'b1, rounded[ValueW-1:0]};
       end
     end
   end
@@ -144,8 +148,20 @@ module cfi_ecf_rank
   always_ff @(posedge clk_i) begin
     if (state_q == Compare) begin
       for (int unsigned j = 0; j < VectorsMax; j++) begin
-        pass_q[j] <= key_q[j][KeyW-1] && {key_q[j][RitzW-1:0], TauW'(0)} >= threshold_q;
+        pass_q[j] <= key_q[j][KeyW-1] && {key_q[j][ValueW-1:0], TauW'(0)} >= threshold_q;
       end
+    end
+  end
+
+  // RITZ = min(R(ritz, 6), 2^24 - 1)
+  always_comb begin
+    for (int unsigned j = 0; j < VectorsMax; j++) begin
+      // the low bits only carry the rounding
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic [ValueW:0] rounded;
+      /* verilator lint_on UNUSEDSIGNAL */
+      rounded = (ValueW + 1)'(key_q[j][ValueW-1:0]) + (ValueW + 1)'(1 << (ValueFrac - 1));
+      ritz[j] = rounded[ValueW:ValueFrac];
     end
   end
 
@@ -153,7 +169,7 @@ module cfi_ecf_rank
     if (state_q == Count) begin
       order_o <= index_q;
       for (int unsigned j = 0; j < VectorsMax; j++) begin
-        ritz_o[j] <= key_q[j][RitzW-1:0];
+        ritz_o[j] <= ritz[j][RitzW] ? '1 : ritz[j][RitzW-1:0];
       end
       if (trace_i == '0) begin
         rank_o <= '0;
