@@ -660,8 +660,8 @@ module cfi_ecf_jacobi
     return $sqrt(worst);
   endfunction
 
-  // simulation only, the Q of every solve is unitary within 2^-16
-  `CFI_ASSERT(JacobiUnitary, done_o |-> unitary_error() <= 2.0 ** (-16))
+  // simulation only, the Q of every solve is unitary within 2^-19
+  `CFI_ASSERT(JacobiUnitary, done_o |-> unitary_error() <= 2.0 ** (-19))
 `endif
 
   `CFI_ASSERT_KNOWN(JacobiStateKnown, {state_q, busy_o, done_o})
