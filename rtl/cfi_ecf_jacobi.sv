@@ -4,28 +4,26 @@ module cfi_ecf_jacobi
   import cfi_ecf_pkg::*;
 #(
     localparam int unsigned HW = 38,
-    localparam int unsigned TraceNW = 30,
-    localparam int unsigned QOutW = 28,
-    localparam int unsigned QOutFrac = 26
+    localparam int unsigned TraceNW = 30
 ) (
-    input  logic                                                       clk_i,
-    input  logic                                                       rst_ni,
-    input  logic                                                       h_write_i,
-    input  logic         [VectorIdxW-1:0]                              h_row_i,
-    input  logic         [VectorIdxW-1:0]                              h_col_i,
-    input  logic signed  [        HW-1:0]                              h_re_i,
-    input  logic signed  [        HW-1:0]                              h_im_i,
-    input  logic                                                       start_i,
-    input  logic         [VectorsMax-1:0]                              zero_i,
-    input  logic         [   TraceNW-1:0]                              trace_i,
-    input  cfi_ecf_cfg_t                                               cfg_i,
-    output logic                                                       busy_o,
-    output logic                                                       done_o,
-    output logic         [VectorsMax-1:0][VectorsMax-1:0][2*QOutW-1:0] q_o,
-    output logic         [VectorsMax-1:0][VectorIdxW-1:0]              order_o,
-    output logic         [VectorsMax-1:0][     RitzW-1:0]              ritz_o,
-    output logic         [  VectorsW-1:0]                              zero_count_o,
-    output logic         [     RankW-1:0]                              rank_o
+    input  logic                                                          clk_i,
+    input  logic                                                          rst_ni,
+    input  logic                                                          h_write_i,
+    input  logic         [VectorIdxW-1:0]                                 h_row_i,
+    input  logic         [VectorIdxW-1:0]                                 h_col_i,
+    input  logic signed  [        HW-1:0]                                 h_re_i,
+    input  logic signed  [        HW-1:0]                                 h_im_i,
+    input  logic                                                          start_i,
+    input  logic         [VectorsMax-1:0]                                 zero_i,
+    input  logic         [   TraceNW-1:0]                                 trace_i,
+    input  cfi_ecf_cfg_t                                                  cfg_i,
+    output logic                                                          busy_o,
+    output logic                                                          done_o,
+    output logic         [VectorsMax-1:0][VectorsMax-1:0][BasisWordW-1:0] q_o,
+    output logic         [VectorsMax-1:0][VectorIdxW-1:0]                 order_o,
+    output logic         [VectorsMax-1:0][     RitzW-1:0]                 ritz_o,
+    output logic         [  VectorsW-1:0]                                 zero_count_o,
+    output logic         [     RankW-1:0]                                 rank_o
 );
 
   localparam int unsigned Sweeps = 5;
@@ -44,7 +42,7 @@ module cfi_ecf_jacobi
   localparam int unsigned EngineTagW = BlockTagW + 1;
   localparam logic signed [RotW-1:0] RotOne = RotW'(1) <<< RotFrac;
   localparam logic [QW-1:0] QOne = QW'(1) << QFrac;
-  localparam logic signed [QW-1:0] QOutHalf = QW'(1) << (QFrac - QOutFrac - 1);
+  localparam logic signed [QW-1:0] QOutHalf = QW'(1) << (QFrac - BasisFrac - 1);
 
   // block of the rotation engine, an H block (p <= q) or rows 2p, 2p+1 and columns 2q, 2q+1 of Q
   typedef struct packed {
@@ -599,8 +597,8 @@ module cfi_ecf_jacobi
       end
 
       assign q_o[r][y] = {
-        QOutW'((q_im_q[r][y] + QOutHalf) >>> (QFrac - QOutFrac)),
-        QOutW'((q_re_q[r][y] + QOutHalf) >>> (QFrac - QOutFrac))
+        BasisW'((q_im_q[r][y] + QOutHalf) >>> (QFrac - BasisFrac)),
+        BasisW'((q_re_q[r][y] + QOutHalf) >>> (QFrac - BasisFrac))
       };
     end
   end

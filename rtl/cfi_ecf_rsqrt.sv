@@ -3,7 +3,7 @@
 module cfi_ecf_rsqrt
   import cfi_ecf_rsqrt_table_pkg::*;
 #(
-    parameter  int unsigned InW     = 78,
+    parameter  int unsigned InW     = 66,
     localparam int unsigned MantW   = 26,
     localparam int unsigned ExpW    = 8,
     localparam int unsigned Latency = 10
