@@ -201,7 +201,7 @@ module cfi_ecf_flt_proj
     end
   end
 
-  // floor((P + 2^5) / 2^6) from the two lanes
+  // floor((P + 2^9) / 2^10) from the two lanes
   logic signed [JoinW-1:0] join_re_q[Vectors];
   logic signed [JoinW-1:0] join_im_q[Vectors];
 

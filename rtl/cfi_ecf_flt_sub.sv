@@ -26,7 +26,7 @@ module cfi_ecf_flt_sub
   );
   localparam int unsigned ProductHighW = BasisW + ProjW - SplitAt + 1;
   localparam int unsigned HighW = 38;
-  localparam int unsigned LowW = 34;
+  localparam int unsigned LowW = ProductLowW + 5;
   localparam logic signed [LowW-1:0] RoundHalf = LowW'(1) <<< (SplitAt - 1);
   localparam logic signed [HighW-1:0] FiltMax = (HighW'(1) <<< (FiltW - 1)) - 1;
   localparam logic signed [HighW-1:0] FiltMin = -(HighW'(1) <<< (FiltW - 1));
@@ -37,7 +37,7 @@ module cfi_ecf_flt_sub
     $error("cfi_ecf_flt_sub takes six vectors");
   end
 
-  // every wide value is carried as high * 2^26 + low, low signed, so that no add runs across bit 26
+  // every wide value is carried as high * 2^30 + low, low signed, so that no add runs across bit 30
   typedef struct packed {
     logic signed [HighW-1:0] high;
     logic signed [LowW-1:0]  low;
@@ -152,7 +152,7 @@ module cfi_ecf_flt_sub
     assign ir[j] = '{high: HighW'(high_ir), low: LowW'({1'b0, low_ir})};
   end
 
-  // adder tree, S = x * 2^38 + 2^25 - sum of v c
+  // adder tree, S = x * 2^42 + 2^29 - sum of v c
   split_t pair_re_q[Vectors];
   split_t pair_im_q[Vectors];
   split_t quad_re_q[Vectors/2];
@@ -187,7 +187,7 @@ module cfi_ecf_flt_sub
     total_im_q   <= subtract(half_im_q[1], half_im_q[0]);
   end
 
-  // floor(S / 2^26), the carries of the low sum joined to the high sum
+  // floor(S / 2^30), the carries of the low sum joined to the high sum
   logic signed [HighW-1:0] joined_re_q;
   logic signed [HighW-1:0] joined_im_q;
 

@@ -20,8 +20,8 @@ Inputs and basis
 
 X[n] = Xr[n] + i·Xi[n] is sample n of the pixel's ensemble (n = 0 to N-1), with Xr the I part and Xi the Q
 part, both signed 16-bit integers. V_j[n] = Vr_j[n] + i·Vi_j[n] is element n of basis vector j in the block's
-basis page, both parts signed 24-bit integers in units of 2^-22 (s1.22). Vector j of row n sits in bits
-[48j+47:48j] of the row, the real part in the low 24 bits. The rank k (0 to 6) and the page come from the
+basis page, both parts signed 28-bit integers in units of 2^-26 (s1.26). Vector j of row n sits in bits
+[56j+55:56j] of the row, the real part in the low 28 bits. The rank k (0 to 6) and the page come from the
 block's publication record. Only vectors j < k and rows n < N are used. The words of the other vectors,
 including vectors 6 and 7, which the filter does not store, never reach the result.
 
@@ -32,12 +32,12 @@ For every j < k:
 
 .. code-block:: none
 
-   Pr_j = sum over n = 0..N-1 of (Vr_j[n]·Xr[n] + Vi_j[n]·Xi[n])      (exact, units of 2^-22)
+   Pr_j = sum over n = 0..N-1 of (Vr_j[n]·Xr[n] + Vi_j[n]·Xi[n])      (exact, units of 2^-26)
    Pi_j = sum over n = 0..N-1 of (Vr_j[n]·Xi[n] - Vi_j[n]·Xr[n])
-   Cr_j = sat36(floor((Pr_j + 2^5) / 2^6))                          (units of 2^-16)
-   Ci_j = sat36(floor((Pi_j + 2^5) / 2^6))
+   Cr_j = sat36(floor((Pr_j + 2^9) / 2^10))                         (units of 2^-16)
+   Ci_j = sat36(floor((Pi_j + 2^9) / 2^10))
 
-P_j = Pr_j + i·Pi_j is the exact conj(v_j)·x product sum. The division by 2^6 rounds half up, and sat36
+P_j = Pr_j + i·Pi_j is the exact conj(v_j)·x product sum. The division by 2^10 rounds half up, and sat36
 limits each part to the signed 36-bit range -2^35 to 2^35 - 1. The coefficient C_j = Cr_j + i·Ci_j is
 s19.16 in each part.
 
@@ -48,14 +48,16 @@ For every n from 0 to N-1:
 
 .. code-block:: none
 
-   Sr[n] = Xr[n]·2^38 + 2^25 - sum over j < k of (Vr_j[n]·Cr_j - Vi_j[n]·Ci_j)    (exact, units of 2^-38)
-   Si[n] = Xi[n]·2^38 + 2^25 - sum over j < k of (Vr_j[n]·Ci_j + Vi_j[n]·Cr_j)
-   Yr[n] = sat32(floor(Sr[n] / 2^26))                                           (units of 2^-12)
-   Yi[n] = sat32(floor(Si[n] / 2^26))
+   Sr[n] = Xr[n]·2^42 + 2^29 - sum over j < k of (Vr_j[n]·Cr_j - Vi_j[n]·Ci_j)    (exact, units of 2^-42)
+   Si[n] = Xi[n]·2^42 + 2^29 - sum over j < k of (Vr_j[n]·Ci_j + Vi_j[n]·Cr_j)
+   Yr[n] = sat32(floor(Sr[n] / 2^30))                                           (units of 2^-12)
+   Yi[n] = sat32(floor(Si[n] / 2^30))
 
-The term 2^25 makes the division by 2^26 round half up. sat32 limits each part to the signed 32-bit range
--2^31 to 2^31 - 1. The output Y[n] = Yr[n] + i·Yi[n] is s19.12 in each part (FiltW = 32, FiltFrac = 12) and
-leaves as ``y.i`` and ``y.q`` of ``cfi_ecf_filt_beat_t``. S fits a signed 64-bit integer for any basis words.
+The term 2^29 makes the division by 2^30 round half up, so y is rounded once, from the exact S. sat32 limits
+each part to the signed 32-bit range -2^31 to 2^31 - 1. The output Y[n] = Yr[n] + i·Yi[n] is s19.12 in each
+part (FiltW = 32, FiltFrac = 12) and leaves as ``y.i`` and ``y.q`` of ``cfi_ecf_filt_beat_t``. For any basis
+words and coefficients |S| stays below 2^66, so S needs a signed 67-bit integer. A signed 64-bit integer can
+overflow once the words are far from unit norm, and a model must then carry S wider or in two parts.
 
 With k = 0 every sum is empty and Y[n] = X[n]·2^12 exactly, so the filter passes the ensemble through.
 
@@ -74,7 +76,7 @@ Against the exact result x - V_k V_k^H x of the stored basis, each part of y[n] 
 Orthogonality bound
 ~~~~~~~~~~~~~~~~~~~
 
-In LSB of the input samples write v_j[n] = V_j[n]/2^22, c_j = C_j/2^16, y[n] = Y[n]/2^12, p_j = P_j/2^22, and
+In LSB of the input samples write v_j[n] = V_j[n]/2^26, c_j = C_j/2^16, y[n] = Y[n]/2^12, p_j = P_j/2^26, and
 let g_jl = sum over n of conj(v_j[n])·v_l[n] be the Gram matrix of the stored words. The rounding of c gives
 each part of c_j - p_j in (-2^-17, 2^-17], and the rounding of y adds d[n] with each part in (-2^-13,
 2^-13]. Then, exactly,
@@ -91,7 +93,7 @@ so for every pixel in which neither c nor y saturates, and every j < k, the filt
 
 in LSB, with complex magnitudes throughout. For an exactly orthonormal basis the Gram term vanishes and
 ``sum_n |v_j[n]| ≤ sqrt(N)``, which gives 0.00050 LSB at N = 8 and 0.00099 LSB at N = 32. A basis rounded to
-s1.22 is orthonormal only to about 2^-22 per Gram entry, so the check is made in the first form, with the Gram
+s1.26 is orthonormal only to about 2^-26 per Gram entry, so the check is made in the first form, with the Gram
 term computed from the stored words.
 
 Ports
@@ -115,8 +117,8 @@ Ports
      - Write of basis row n = ``basis_addr_i`` of a page, taken on the clock edge
    * - ``basis_data_i``
      - in
-     - 384
-     - The row, vector j in bits [48j+47:48j]. Bits [383:288] (vectors 6 and 7) are not stored.
+     - 448
+     - The row, vector j in bits [56j+55:56j]. Bits [447:336] (vectors 6 and 7) are not stored.
    * - ``page_release_o``, ``page_release_page_o``
      - out
      - 1, 1
@@ -141,7 +143,7 @@ Basis store
 -----------
 
 The basis store holds both pages in two copies, one read port for each pass. Each copy is a cfi_sram_1r1w of
-64 rows of 288 bits at address {page, n}, which the wrapper builds from five fakeregfile_64x64 macros. A
+64 rows of 336 bits at address {page, n}, which the wrapper builds from six fakeregfile_64x64 macros. A
 write from the port goes to both copies on the same edge. The read data is registered one cycle after the
 address. The filter reads a page only between the block's first beat and the page release, and the eigen
 solver writes a page only while it is free, so a write never meets a read of the same row. An assertion
@@ -173,9 +175,9 @@ into the two lanes in the next one or two stages.
 The projection pass presents the row address {page, n} in the cycle after the writer accepts sample n. The
 row is registered with the vectors at or above the rank cleared, together with the sample, which is held
 once for each vector. Each of the 24 real products (four for each of six vectors) is the sample part times
-the three bytes of the basis word, split at bit 20. One stage forms the two pair sums of conj(v)·x, and the
-accumulators add them, the low lane seeded with the rounding half 2^5 on the pixel's first sample. One more
-stage joins the lanes into floor((P_j + 2^5)/2^6), and after the pixel's last sample the saturated C_j is
+the four bytes of the basis word, split at bit 20. One stage forms the two pair sums of conj(v)·x, and the
+accumulators add them, the low lane seeded with the rounding half 2^9 on the pixel's first sample. One more
+stage joins the lanes into floor((P_j + 2^9)/2^10), and after the pixel's last sample the saturated C_j is
 written into the slot's own coefficient register. Vectors at or above the rank give C_j = 0.
 
 Five edges after the writer accepts a pixel's last sample, its descriptor (slot, N, rank, page, gain, block
@@ -184,11 +186,11 @@ one sample a cycle. It takes the next descriptor on the edge that issues the cur
 consecutive pixels leave without a gap. An issued sample presents its buffer address and its row address in
 the same cycle. When the row returns, the slot's coefficients are loaded into a working register on the
 pixel's first sample, and the row is registered with the vectors at or above the rank cleared. Each of the 24
-products V·C is formed from eight partial products of 12-bit pieces of the basis word and 9-bit pieces of the
-coefficient, split at bit 26, in three stages. The adder tree then forms the six complex products
+products V·C is formed from twelve partial products of 12-bit pieces of the basis word and 9-bit pieces of
+the coefficient, split at bit 30, in three stages. The adder tree then forms the six complex products
 v_j[n]·c_j in one stage, sums them in pairs, then in a pair and a single, the single subtracted from
-X·2^38 + 2^25, and then takes the difference of the two. The next stage joins the lanes into
-floor(S[n]/2^26), which is saturated on its way into the output queue.
+X·2^42 + 2^29, and then takes the difference of the two. The next stage joins the lanes into
+floor(S[n]/2^30), which is saturated on its way into the output queue.
 
 .. list-table:: Stage timing, in clock edges after the writer accepts the sample (projection) or the
    sequencer issues it (subtraction)
@@ -219,7 +221,7 @@ floor(S[n]/2^26), which is saturated on its way into the output queue.
      - accumulators
      - complex products v_j[n]·c_j
    * - 7
-     - lanes joined, floor((P_j + 2^5)/2^6)
+     - lanes joined, floor((P_j + 2^9)/2^10)
      - pair sums
    * - 8
      - C_j written into the slot register
@@ -229,7 +231,7 @@ floor(S[n]/2^26), which is saturated on its way into the output queue.
      - S[n] lanes
    * - 10
      -
-     - lanes joined, floor(S[n]/2^26)
+     - lanes joined, floor(S[n]/2^30)
    * - 11
      -
      - Y[n] enters the output queue
@@ -326,8 +328,8 @@ write in the cycle of a page release (FilterReleaseAndWrite).
 Resources
 ---------
 
-The filter has 48 multipliers: 24 of 16 x 24 bits in the projection pass, each of three partial products,
-and 24 of 24 x 36 bits in the subtraction pass, each of eight partial products. The basis store takes ten
+The filter has 48 multipliers: 24 of 16 x 28 bits in the projection pass, each of four partial products,
+and 24 of 28 x 36 bits in the subtraction pass, each of twelve partial products. The basis store takes twelve
 fakeregfile_64x64 macros. The flops in arrays are the ensemble buffer (3,072 bits), the slot coefficient
-registers (3 x 432 bits), the working coefficients (432 bits), the registered rows (2 x 288 bits) and the
+registers (3 x 432 bits), the working coefficients (432 bits), the registered rows (2 x 336 bits) and the
 output queue (16 x 76 bits).

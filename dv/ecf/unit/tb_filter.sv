@@ -9,6 +9,7 @@ module tb_filter;
   localparam int PixelLatency = 20;
   localparam int OutputLatency = 2;
   localparam int ProjectionLatency = 7;
+  localparam real VectorScale = 2.0 ** BasisFrac;
 
   typedef enum int {
     BasisOrthonormal,
@@ -124,7 +125,9 @@ module tb_filter;
   int coef_saturations;
   int filt_saturations;
 
-  // integer formulas of the filter and output chapters
+  // integer formulas of the filter and output chapters, S wider than 64 bits
+  typedef logic signed [95:0] wide_t;
+
   function automatic longint saturate(longint value, int width);
     longint high = (longint'(1) <<< (width - 1)) - 1;
     longint low = -(longint'(1) <<< (width - 1));
@@ -150,20 +153,27 @@ module tb_filter;
         pr += word_part(rows[n], j, 0) * xr[n] + word_part(rows[n], j, 1) * xi[n];
         pi += word_part(rows[n], j, 0) * xi[n] - word_part(rows[n], j, 1) * xr[n];
       end
-      cr[j] = saturate((pr + 32) >>> 6, 36);
-      ci[j] = saturate((pi + 32) >>> 6, 36);
-      if (j < rank && (cr[j] != (pr + 32) >>> 6 || ci[j] != (pi + 32) >>> 6)) coef_saturations++;
+      cr[j] = saturate((pr + 512) >>> 10, 36);
+      ci[j] = saturate((pi + 512) >>> 10, 36);
+      if (j < rank && (cr[j] != (pr + 512) >>> 10 || ci[j] != (pi + 512) >>> 10))
+        coef_saturations++;
     end
     for (int n = 0; n < FramesMax; n++) begin
-      longint sr = (longint'(xr[n]) <<< 38) + (longint'(1) <<< 25);
-      longint si = (longint'(xi[n]) <<< 38) + (longint'(1) <<< 25);
+      wide_t  sr = (wide_t'(xr[n]) <<< 42) + (wide_t'(1) <<< 29);
+      wide_t  si = (wide_t'(xi[n]) <<< 42) + (wide_t'(1) <<< 29);
+      longint floor_r;
+      longint floor_i;
       for (int j = 0; j < rank; j++) begin
-        sr -= word_part(rows[n], j, 0) * cr[j] - word_part(rows[n], j, 1) * ci[j];
-        si -= word_part(rows[n], j, 0) * ci[j] + word_part(rows[n], j, 1) * cr[j];
+        wide_t vr = wide_t'(word_part(rows[n], j, 0));
+        wide_t vi = wide_t'(word_part(rows[n], j, 1));
+        sr -= vr * wide_t'(cr[j]) - vi * wide_t'(ci[j]);
+        si -= vr * wide_t'(ci[j]) + vi * wide_t'(cr[j]);
       end
-      yr[n] = saturate(sr >>> 26, 32);
-      yi[n] = saturate(si >>> 26, 32);
-      if (n < frames && (yr[n] != sr >>> 26 || yi[n] != si >>> 26)) filt_saturations++;
+      floor_r = longint'(sr >>> 30);
+      floor_i = longint'(si >>> 30);
+      yr[n]   = saturate(floor_r, 32);
+      yi[n]   = saturate(floor_i, 32);
+      if (n < frames && (yr[n] != floor_r || yi[n] != floor_i)) filt_saturations++;
     end
   endfunction
 
@@ -225,7 +235,7 @@ module tb_filter;
         vi[j][n] /= norm;
       end
     end
-    // unit vectors with a phase of a quarter turn are exactly orthonormal in s1.22
+    // unit vectors with a phase of a quarter turn are exactly orthonormal in s1.26
     for (int n = 0; n < b.frames; n++) order.push_back(n);
     order.shuffle();
     for (int j = 0; j < VectorsMax; j++) phase[j] = $urandom_range(3);
@@ -242,7 +252,7 @@ module tb_filter;
           wr = random_word();
           wi = random_word();
         end else begin
-          real scale = (b.basis == BasisLarge) ? 1.98 * 4194304.0 / $sqrt(2.0) : 4194304.0;
+          real scale = (b.basis == BasisLarge) ? 1.98 * VectorScale / $sqrt(2.0) : VectorScale;
           wr = int'(saturate(longint'(vr[j][n] * scale), BasisW));
           wi = int'(saturate(longint'(vi[j][n] * scale), BasisW));
         end
@@ -300,8 +310,8 @@ module tb_filter;
           real sr = gaussian() * 4.0;
           real si = gaussian() * 4.0;
           for (int j = 0; j < b.rank; j++) begin
-            real wr = real'(word_part(rows[n], j, 0)) / 4194304.0;
-            real wi = real'(word_part(rows[n], j, 1)) / 4194304.0;
+            real wr = real'(word_part(rows[n], j, 0)) / VectorScale;
+            real wi = real'(word_part(rows[n], j, 1)) / VectorScale;
             sr += wr * ar[j] - wi * ai[j];
             si += wr * ai[j] + wi * ar[j];
           end
@@ -417,20 +427,7 @@ module tb_filter;
             99
         ) < write_gap_percent) begin
           basis_write_i = 1'b0;
-          basis_data_i = {
-            $urandom(),
-            $urandom(),
-            $urandom(),
-            $urandom(),
-            $urandom(),
-            $urandom(),
-            $urandom(),
-            $urandom(),
-            $urandom(),
-            $urandom(),
-            $urandom(),
-            $urandom()
-          };
+          for (int word = 0; word < BasisRowW / 32; word++) basis_data_i[32*word+:32] = $urandom();
           @(negedge clk_i);
         end
         basis_write_i = 1'b1;
