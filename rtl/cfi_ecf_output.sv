@@ -90,6 +90,7 @@ module cfi_ecf_output
   logic [31:0] data_q;
   logic [TuserOutW-1:0] user_q;
   logic last_q;
+  logic clipped_q;
   logic saturated_q;
   logic block_done_q;
 
@@ -102,6 +103,7 @@ module cfi_ecf_output
       data_q  <= '0;
       user_q  <= '0;
       last_q  <= 1'b0;
+      clipped_q <= 1'b0;
     end else if (load) begin
       valid_q <= 1'b1;
       data_q <= {out_q, out_i};
@@ -109,18 +111,19 @@ module cfi_ecf_output
       user_q[TuserFirstBit] <= beat.mark.block_first;
       user_q[TuserRankLsb+:RankW] <= beat.rank;
       last_q <= beat.mark.block_last;
+      clipped_q <= out_saturated;
     end else if (m_axis_tready_i) begin
       valid_q <= 1'b0;
     end
   end
 
-  // a saturated sample is counted as it enters the output register, the block as its last beat leaves
+  // a saturated sample is counted as it leaves, and the block with its last beat
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       saturated_q  <= 1'b0;
       block_done_q <= 1'b0;
     end else begin
-      saturated_q  <= load && out_saturated;
+      saturated_q  <= valid_q && m_axis_tready_i && clipped_q;
       block_done_q <= valid_q && m_axis_tready_i && last_q;
     end
   end
@@ -170,6 +173,7 @@ module cfi_ecf_output
 
   `CFI_COVER(OutputBackpressure, m_axis_tvalid_o && !m_axis_tready_i)
   `CFI_COVER(OutputSaturated, saturated_o)
-  `CFI_COVER(OutputSaturatedHeld, saturated_o && m_axis_tvalid_o && !m_axis_tready_i)
+  `CFI_COVER(OutputSaturatedHeld, clipped_q && m_axis_tvalid_o && !m_axis_tready_i)
+  `CFI_ASSERT(OutputSaturatedAfterTaken, saturated_o |-> $past(taken))
 
 endmodule

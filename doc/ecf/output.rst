@@ -59,7 +59,7 @@ Ports
    * - ``saturated_o``
      - out
      - 1
-     - One-cycle pulse for every saturated sample, in the cycle after the sample enters the output register
+     - One-cycle pulse for every saturated sample, in the cycle after its beat is taken
 
 TUSER[0] is the beat's ``pixel_first`` marker, TUSER[1] its ``block_first`` marker, TUSER[5:2] its ``rank``
 and TLAST its ``block_last`` marker. The ``pixel_last`` marker is not used.
@@ -82,9 +82,9 @@ backpressure it holds up to three beats: two in the skid buffer and one in the o
 Counting
 ~~~~~~~~
 
-``saturated_o`` pulses once for each saturated sample, in the cycle after the edge that loads the sample
-into the output register. A sample is loaded into the output register exactly once, whatever the
-backpressure, so the pulse is never repeated while a beat is held. ``block_done_o`` pulses in the cycle after
+``saturated_o`` pulses once for each saturated sample, in the cycle after the edge on which its beat is
+taken. The output register keeps a flag with the sample, so a beat held under backpressure is counted only
+when it leaves. ``block_done_o`` pulses in the cycle after
 the edge on which the beat with TLAST is taken, which is once for every block.
 
 Reset
