@@ -32,7 +32,6 @@ class cfi_ecf_exp_block;
   bit data_known;
   cfi_ecf_block_result results[$];
   int taken;
-  int offered;
 
   function new(int index, cfi_ecf_cfg_t cfg, longint complete_cycle);
     this.index = index;
@@ -43,7 +42,6 @@ class cfi_ecf_exp_block;
     computed = 0;
     data_known = 1;
     taken = 0;
-    offered = 0;
     start_known = 1;
   endfunction
 
@@ -51,17 +49,25 @@ class cfi_ecf_exp_block;
     return int'(cfg.frames) * int'(cfg.pixels);
   endfunction
 
+  // Jacobi time J(K) of the Rayleigh-Ritz unit
+  static function longint jacobi_time(int vectors);
+    if (vectors <= 2) return 184;
+    if (vectors <= 4) return 557;
+    if (vectors <= 6) return 949;
+    return 1330;
+  endfunction
+
   // Earliest edge of the publication: the corner turn reads the block after its last beat at one sample a
-  // cycle, the last column is handed over after that, and the solve takes at least T(N, K, I) without J(K).
+  // cycle, the last column is written after that, and the solve takes at least T(N, K, I) from that edge.
   function longint publish_earliest();
     longint frames;
     longint vectors;
     longint iteration;
     frames = longint'(cfg.frames);
     vectors = longint'(cfg.vectors);
-    iteration = vectors * frames + vectors * vectors + 63 * vectors - 36;
-    return complete_cycle + beats_total() + 1 + 2 * frames + 33 + longint'(cfg.iters) * iteration +
-        vectors * frames + vectors * (vectors + 1) / 2 + vectors * vectors;
+    iteration = vectors * frames + (vectors * vectors + 113 * vectors - 74) / 2;
+    return complete_cycle + beats_total() + 2 * frames + 26 + longint'(cfg.iters) * iteration +
+        vectors * frames + vectors * (vectors + 1) / 2 + vectors * vectors + jacobi_time(int'(vectors));
   endfunction
 
   // the beat expected at position, from the first candidate

@@ -1,6 +1,7 @@
 class cfi_ecf_corr_model;
 
-  // exact upper triangle of C and its trace; x is the block in arrival order, frame-major
+  // exact upper triangle of C[n][m] = sum of x[n] conj(x[m]) and the trace; x is the block in arrival
+  // order, frame-major
   static function void run(int frames, int pixels, int xi[], int xq[], output longint c_re[32][32],
                            output longint c_im[32][32], output longint trace);
     foreach (c_re[n, m]) begin
@@ -20,7 +21,7 @@ class cfi_ecf_corr_model;
           ai = longint'(xi[n * pixels + p]);
           aq = longint'(xq[n * pixels + p]);
           c_re[n][m] += ai * bi + aq * bq;
-          c_im[n][m] += ai * bq - aq * bi;
+          c_im[n][m] += aq * bi - ai * bq;
         end
       end
     end

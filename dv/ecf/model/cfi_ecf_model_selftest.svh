@@ -426,7 +426,7 @@ class cfi_ecf_model_selftest;
     expect_read("zero block ritz 0", RegRitzBase, 0);
   endfunction
 
-  // a saturated sample counts when it is first offered, whatever the backpressure
+  // a saturated sample counts when its beat is taken, whatever the backpressure before
   static function void saturation_case();
     cfi_ecf_exp_block block;
     string message;
@@ -447,18 +447,19 @@ class cfi_ecf_model_selftest;
       tick();
       model.out_valid();
     end
-    expect_read("saturated while held", RegSaturated, 1);
-    expect_read("saturation interrupt while held", RegIrqStatus, 32'h8, 32'h8);
+    expect_read("nothing counted while held", RegSaturated, 0);
+    expect_read("no saturation interrupt while held", RegIrqStatus, 32'h0, 32'h8);
     tick();
     model.out_valid();
     message = model.out_beat(block.expected(0).tdata, block.expected(0).tuser, block.expected(0).tlast);
     check_bit("held beat taken", message == "");
     tick(8);
-    expect_read("taking the held beat adds nothing", RegSaturated, 1);
+    expect_read("taken beat counted", RegSaturated, 1);
+    expect_read("saturation interrupt", RegIrqStatus, 32'h8, 32'h8);
     tick();
     model.out_valid();
     tick(8);
-    expect_read("next beat offered", RegSaturated, 2);
+    expect_read("next beat offered, not taken", RegSaturated, 1);
   endfunction
 
   // takes one block's beats as the model expects them, from its first candidate
@@ -524,7 +525,7 @@ class cfi_ecf_model_selftest;
     // ENABLE low inside the window leaves both starts open until the beats tell them apart
     send_block(8, 64, 16);
     complete = now;
-    while (now < complete + 512 + 700) tick();
+    while (now < complete + 1700) tick();
     void'(write(RegControl, 32'h0));
     void'(write(RegControl, 32'h1));
     send_block(8, 64, 17);
@@ -538,7 +539,7 @@ class cfi_ecf_model_selftest;
     check_int("the cold start is kept", block.results[0].started_warm, 0);
   endfunction
 
-  // x_p[n] = a_p (1 + i) for every n: C is rank one with eigenvector of equal elements
+  // x_p[n] = a_p (1 + i) i^n: C is rank one and its eigenvector is the mode i^n itself
   static function void rank_one_case();
     cfi_ecf_solver_model solver;
     cfi_ecf_cfg_t cfg;
@@ -552,6 +553,19 @@ class cfi_ecf_model_selftest;
     real lambda;
     real ritz_value;
     int pixels;
+    int sign_i[4];
+    int sign_q[4];
+    longint v0_re;
+    longint v0_im;
+    longint unit;
+
+    // C[0][1] = x[0] conj(x[1]) for x[0] = 1 and x[1] = i
+    xi = '{1, 0};
+    xq = '{0, 1};
+    cfi_ecf_corr_model::run(2, 1, xi, xq, c_re, c_im, trace);
+    check_int("C[0][1] of 1 and i, real", c_re[0][1], 0);
+    check_int("C[0][1] of 1 and i, imaginary", c_im[0][1], -1);
+
     pixels = 64;
     cfg = CfgReset;
     cfg.frames = 8;
@@ -559,6 +573,8 @@ class cfi_ecf_model_selftest;
     cfg.vectors = 4;
     cfg.iters = 3;
     cfg.rank = 2;
+    sign_i = '{1, -1, -1, 1};
+    sign_q = '{1, 1, -1, -1};
     xi = new[8 * pixels];
     xq = new[8 * pixels];
     energy = 0;
@@ -567,31 +583,37 @@ class cfi_ecf_model_selftest;
       a = (p * 97) % 4001 - 2000;
       energy += 2 * longint'(a) * a;
       for (int n = 0; n < 8; n++) begin
-        xi[n * pixels + p] = a;
-        xq[n * pixels + p] = a;
+        xi[n * pixels + p] = a * sign_i[n % 4];
+        xq[n * pixels + p] = a * sign_q[n % 4];
       end
     end
     cfi_ecf_corr_model::run(8, pixels, xi, xq, c_re, c_im, trace);
     check_int("rank one trace", trace, 8 * energy);
-    check_int("rank one C[0][5]", c_re[0][5], energy);
-    check_int("rank one C[0][5] im", c_im[0][5], 0);
+    check_int("rank one C[0][5]", c_re[0][5], 0);
+    check_int("rank one C[0][5] im", c_im[0][5], -energy);
+    check_int("rank one C[0][6]", c_re[0][6], -energy);
     foreach (start_rows[n])
       for (int j = 0; j < 8; j++)
         start_rows[n][32*j+:32] = {16'(j * 300 - n * 20), 16'(4096 - ((j * n * 397 + j * 1000) % 8192))};
     solver = new();
     solver.solve_block(cfg, c_re, c_im, trace, start_rows, 1);
 
-    // v_0 = (1 + i)/4 up to a phase, 2^22 / sqrt(8) in magnitude; the other columns are zeroed
+    // v_0 = i^n / sqrt(8) up to a common phase; the other columns are zeroed
     check_int("rank one zeroed columns", solver.status.zero_columns, 3);
     check_int("rank one rank", solver.rank, 2);
+    v0_re = longint'($signed(solver.basis_rows[0][23:0]));
+    v0_im = longint'($signed(solver.basis_rows[0][47:24]));
+    unit = (longint'(1) <<< 44) / 8;
     for (int n = 0; n < 8; n++) begin
       longint re;
       longint im;
       re = longint'($signed(solver.basis_rows[n][23:0]));
       im = longint'($signed(solver.basis_rows[n][47:24]));
       check_near($sformatf("rank one |v0[%0d]|^2", n), (re * re + im * im) >>> 20, (longint'(1) <<< 24) / 8, 8);
-      check_near($sformatf("rank one v0[%0d] phase", n), re * longint'($signed(solver.basis_rows[0][47:24])) -
-                 im * longint'($signed(solver.basis_rows[0][23:0])), 0, longint'(1) <<< 26);
+      check_near($sformatf("rank one v0[%0d] conj(v0[0]), real", n), re * v0_re + im * v0_im,
+                 n % 2 == 1 ? 0 : n % 4 == 0 ? unit : -unit, longint'(1) <<< 26);
+      check_near($sformatf("rank one v0[%0d] conj(v0[0]), imaginary", n), im * v0_re - re * v0_im,
+                 n % 2 == 0 ? 0 : n % 4 == 1 ? unit : -unit, longint'(1) <<< 26);
       check_int($sformatf("rank one v1[%0d]", n), solver.basis_rows[n][95:48], 0);
     end
     lambda = real'(8 * energy);

@@ -681,32 +681,14 @@ class cfi_ecf_model;
                block.results.size(), block.results[0].rank, block.results[0].status.exponent);
   endfunction
 
-  // a saturated sample counts when it enters the output register, on edge_cycle
-  function void count_saturation(cfi_ecf_exp_block block, int position, longint edge_cycle);
-    block.offered = position + 1;
-    if (!block.data_known) begin
-      counters[CountSaturated].event_at(edge_cycle, 0);
-      irq_bits[IrqSaturated].event_at(edge_cycle, 0);
-    end else if (block.results[0].saturated[position]) begin
-      counters[CountSaturated].event_at(edge_cycle);
-      irq_bits[IrqSaturated].event_at(edge_cycle);
-      note(EcfEventSaturated, position);
-    end
-  endfunction
-
-  // m_axis_tvalid_o seen high on the current edge, before out_beat of the same edge; the beat was loaded
-  // on the edge before it was first seen, which is when a saturated sample counts (without these calls
-  // saturation counts when the beat is taken)
+  // m_axis_tvalid_o seen high on the current edge; works out the block's expected output when its first beat
+  // is offered
   function void out_valid();
-    cfi_ecf_exp_block block;
     advance_to(cycle);
-    if (blocks.size() == 0) return;
-    block = blocks[0];
-    if (!block.computed) begin
-      block.first_out_cycle = cycle;
-      compute(block);
+    if (blocks.size() > 0 && !blocks[0].computed) begin
+      blocks[0].first_out_cycle = cycle;
+      compute(blocks[0]);
     end
-    if (block.offered <= block.taken) count_saturation(block, block.taken, cycle - 1);
   endfunction
 
   // output beat taken on the current edge; returns "" when it matches, else what was expected
@@ -749,7 +731,14 @@ class cfi_ecf_model;
         expected.tdata, expected.tuser, expected.tlast, tdata, tuser, tlast);
     if (survivors == 0) mismatches++;
 
-    if (block.offered <= position) count_saturation(block, position, cycle);
+    if (!block.data_known) begin
+      counters[CountSaturated].event_at(cycle, 0);
+      irq_bits[IrqSaturated].event_at(cycle, 0);
+    end else if (block.results[0].saturated[position]) begin
+      counters[CountSaturated].event_at(cycle);
+      irq_bits[IrqSaturated].event_at(cycle);
+      note(EcfEventSaturated, position);
+    end
     block.taken++;
     if (block.taken == block.beats_total()) begin
       block.last_out_cycle = cycle;
