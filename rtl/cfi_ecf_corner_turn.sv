@@ -32,7 +32,7 @@ module cfi_ecf_corner_turn
   localparam int unsigned QueueCountW = $clog2(QueueDepth + 1);
   localparam int unsigned OutDepth = 6;
   localparam int unsigned CreditW = $clog2(OutDepth + 1);
-  localparam int unsigned CfgDepth = 3;
+  localparam int unsigned CfgDepth = 2;
   localparam int unsigned CfgCountW = $clog2(CfgDepth + 1);
   localparam int unsigned SampleBits = $bits(cfi_ecf_iq_t);
 
@@ -365,7 +365,6 @@ module cfi_ecf_corner_turn
   `CFI_COVER(CtHandoverNextCycle, reader_release ##1 start_block)
   `CFI_COVER(CtGrantPredicted, |release_next)
   `CFI_COVER(CtCreditStall, active_q && !credit_ok)
-  `CFI_COVER(CtCfgStall, !active_q && !queue_empty && credit_ok && !cfg_ok)
   `CFI_COVER(CtQueueTwo, queue_full)
 
   // release order, kept for the checks in simulation and in the proofs

@@ -186,6 +186,34 @@ second, and the increment is skipped at 0xFFFFFFFF.
    * - SATURATED
      - ``saturated_i``
 
+Latency
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - From
+     - To
+     - Cycles
+   * - APB setup phase
+     - Access phase completes, registers and window alike
+     - 1 (no wait state)
+   * - Event input high in cycle c
+     - IRQ_STATUS bit, counter and interrupt output changed, seen by a read in cycle c+1
+     - 1
+   * - ``status_valid_i`` high in cycle c
+     - LAST_BLOCK and RITZ changed
+     - 1
+   * - Solver request taken on an edge
+     - ``start_data_o`` valid
+     - 1
+   * - ``page_hold_i`` high in cycle c
+     - Page in use, window write refused
+     - 0
+   * - Drop or release in cycle c
+     - Count lowered, a window write allowed from cycle c+1 if nothing else holds the page
+     - 1
+
 Assertions
 ----------
 

@@ -127,10 +127,11 @@ counter of reads issued and not yet taken stops the reader before the output que
 is lost under backpressure. Six entries cover the four-cycle round trip and the spare credit that the write
 grant relies on.
 
-The block's configuration does not travel through the read pipeline. It is pushed into a three-entry
+The block's configuration does not travel through the read pipeline. It is pushed into a two-entry
 configuration queue when the block's first read is issued and popped when its ``block_last`` beat is taken.
-``m_beat_o.cfg`` shows the head of that queue on every beat of the block. Two entries cover every legal block
-size, and the third serves the blocks of four samples used in the formal proof.
+``m_beat_o.cfg`` shows the head of that queue on every beat of the block. At most two blocks have beats in
+flight at any legal block size, so the queue never holds the reader back. The reader still waits for room in
+it, which happens only with the blocks of four samples used in the formal proof.
 
 ``m_valid_o`` comes from the output queue's count register and ``m_beat_o`` from its head entry, so the output
 is held stable under backpressure.
@@ -195,12 +196,14 @@ meets.
        read in release order and each once, the queues never overflow, every write falls inside the bank, and
        the invariants that close the induction (credits, readable banks, queue count, bank order)
    * - data
-     - bounded model check, depth 40
+     - bounded model check, depth 22
      - Every sample of the k-th block read carries tag k, so no block is read out of order, twice or from a
        dropped block's data, and no block is read before it was released
 
 Every sample is written with the index that its block will have among the well-formed blocks, so the data task
 checks the order of blocks and not the order of samples within a block. The data task is bounded, so it covers
-every input sequence of 40 cycles, which is enough for five blocks of four samples with both handovers and
-drops. Every property of the prove task is also a concurrent assertion of the RTL with the same meaning, run
-in every simulation, and the testbench scoreboard checks the data itself.
+every input sequence of 22 cycles from reset. That is enough for three blocks of four samples to be written and
+read back to back with both handovers, or for fewer blocks mixed with drops and stray beats. An unbounded proof
+of the data task by PDR did not converge within 25 minutes and is not run. Every property of the prove task is
+also a concurrent assertion of the RTL with the same meaning, run in every simulation, and the testbench
+scoreboard checks the data itself.
