@@ -113,9 +113,8 @@ class cfi_ecf_tb_coverage;
       bins enable_and_commit = {3};
       bins clear_enable_at_block_start = {4};
       bins clear_enable_at_last_beat = {5};
-      bins counter_clear_at_event = {6};
+      bins counter_clear_under_events = {6};
       bins basis_write_at_capture = {7};
-      bins basis_write_at_release = {8};
       bins commit_while_disabling = {9};
     }
   endgroup

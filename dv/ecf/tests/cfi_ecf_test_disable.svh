@@ -27,6 +27,7 @@ class cfi_ecf_test_disable extends cfi_ecf_test_base;
     env.enable();
     send_blocks(cfg, 1);
     env.wait_stream_idle();
+    env.coverage.sample_race(4);
     race_block_start(cfg, 0, RegControl, 32'h0);
     env.wait_stream_idle();
     expect_counter(RegBlocksDropped, 2, "disable at a block start");
@@ -36,6 +37,7 @@ class cfi_ecf_test_disable extends cfi_ecf_test_base;
 
     // on the edge that accepts the last beat: the block is complete and comes out
     env.enable();
+    env.coverage.sample_race(5);
     race_block_end(cfg, 0, RegControl, 32'h0);
     env.wait_drained();
     expect_counter(RegBlocksDone, 4, "disable at a last beat");

@@ -115,6 +115,23 @@ class cfi_ecf_test_framing extends cfi_ecf_test_base;
         stray += size + 1 - pixels;
         good();
       end
+      // STRAY_BEATS cleared while stray beats arrive every cycle; the model bounds the count that follows
+      "clear_under_stray": begin
+        logic [31:0] data;
+        good();
+        env.wait_stream_idle();
+        send_stray(400, 1);
+        env.wait_cycles(150);
+        env.coverage.sample_race(6);
+        env.write_reg(RegStrayBeats, 32'h0);
+        env.wait_stream_idle();
+        env.wait_cycles(2 * env.EventLag + 2);
+        env.read(RegStrayBeats, data);
+        if (data > 400 || data < 200) error($sformatf("clear under stray beats: %0d counted after the clear", data));
+        env.write_reg(RegStrayBeats, 32'h0);
+        stray = 0;
+        good();
+      end
       default: error($sformatf("framing: no case %s", name));
     endcase
     check_counts(name);
@@ -129,7 +146,7 @@ class cfi_ecf_test_framing extends cfi_ecf_test_base;
     good();
     if ($value$plusargs("case=%s", name)) names.push_back(name);
     else names = '{"cut_short", "early_frame", "missing_frame", "stray_after", "stray_before_first", "stray_disabled",
-                   "long_last_one", "long_last_many", "long_middle"};
+                   "long_last_one", "long_last_many", "long_middle", "clear_under_stray"};
     foreach (names[i]) run_case(names[i]);
     env.wait_drained();
     expect_counter(RegBlocksDone, done, "framing");

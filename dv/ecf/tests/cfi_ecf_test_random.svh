@@ -15,7 +15,7 @@ class cfi_ecf_test_random extends cfi_ecf_test_base;
       if (stop_noise) break;
       case ($urandom_range(0, 7))
         0, 1, 2: env.read(reads[$urandom_range(0, reads.size() - 1)], data);
-        3: env.write_reg(RegIrqEnable, $urandom);
+        3: env.write_reg(RegIrqEnable, $urandom & arg("irq_mask", 63));
         4: env.write_reg(RegIrqStatus, $urandom);
         5: env.write_reg(RegBlocksDone + 4 * $urandom_range(0, NumCounters - 1), $urandom);
         6: env.write(RegLastBlock + 4 * $urandom_range(0, 12), $urandom, 4'hF, slverr);
@@ -76,7 +76,7 @@ class cfi_ecf_test_random extends cfi_ecf_test_base;
     page = $urandom_range(0, 1);
     cfg = draw(page);
     env.load_basis(int'(cfg.start_page), int'(cfg.frames), $urandom_range(0, 1));
-    env.write_reg(RegIrqEnable, 32'($urandom_range(0, 63)));
+    env.write_reg(RegIrqEnable, 32'($urandom_range(0, 63)) & arg("irq_mask", 63));
     env.program_cfg(cfg);
     env.commit();
     env.enable();
