@@ -659,6 +659,81 @@ class cfi_ecf_model_selftest;
     end
   endfunction
 
+  // published vectors of noise blocks meet the solver's orthonormality bound, 2^28 on a Gram entry of 2^44
+  static function void gram_case();
+    int unsigned state;
+    state = 32'h1234_5678;
+    for (int c = 0; c < 12; c++) begin
+      cfi_ecf_cfg_t cfg;
+      logic [StartRowW-1:0] start_rows[32];
+      cfi_ecf_solver_model solver;
+      int xi[];
+      int xq[];
+      longint c_re[32][32];
+      longint c_im[32][32];
+      longint trace;
+      int frames;
+      int pixels;
+      int vectors;
+      int scale;
+      int live;
+      frames = 8 + (c * 7) % 25;
+      pixels = 64 + c * 13;
+      vectors = 2 + c % (frames - 3 < 7 ? frames - 3 : 7);
+      scale = c % 3 == 0 ? 32767 : c % 3 == 1 ? 300 : 5;
+      cfg = CfgReset;
+      cfg.frames = frames;
+      cfg.pixels = pixels;
+      cfg.vectors = vectors;
+      cfg.iters = 1 + c % 16;
+      cfg.rank = 0;
+      foreach (start_rows[n]) begin
+        for (int w = 0; w < 8; w++) begin
+          state = state * 1664525 + 1013904223;
+          start_rows[n][32*w+:32] = state;
+        end
+      end
+      xi = new[frames * pixels];
+      xq = new[frames * pixels];
+      foreach (xi[t]) begin
+        state = state * 1664525 + 1013904223;
+        xi[t] = int'(state[31:16] % (2 * scale + 1)) - scale;
+        xq[t] = int'(state[15:0] % (2 * scale + 1)) - scale;
+      end
+      cfi_ecf_corr_model::run(frames, pixels, xi, xq, c_re, c_im, trace);
+      solver = new();
+      solver.solve_block(cfg, c_re, c_im, trace, start_rows, 1);
+      live = vectors - int'(solver.status.zero_columns);
+      for (int p = 0; p < vectors; p++) begin
+        for (int q = 0; q < vectors; q++) begin
+          longint sum_re;
+          longint sum_im;
+          sum_re = 0;
+          sum_im = 0;
+          for (int n = 0; n < frames; n++) begin
+            longint a_re;
+            longint a_im;
+            longint b_re;
+            longint b_im;
+            a_re = $signed(solver.basis_rows[n][BasisWordW*p+:BasisW]);
+            a_im = $signed(solver.basis_rows[n][BasisWordW*p+BasisW+:BasisW]);
+            b_re = $signed(solver.basis_rows[n][BasisWordW*q+:BasisW]);
+            b_im = $signed(solver.basis_rows[n][BasisWordW*q+BasisW+:BasisW]);
+            sum_re += a_re * b_re + a_im * b_im;
+            sum_im += a_re * b_im - a_im * b_re;
+          end
+          if (p < live && q < live) begin
+            check_near($sformatf("Gram %0d [%0d][%0d] real", c, p, q), sum_re,
+                       p == q ? longint'(1) <<< 44 : 0, longint'(1) <<< 28);
+            check_near($sformatf("Gram %0d [%0d][%0d] imaginary", c, p, q), sum_im, 0, longint'(1) <<< 28);
+          end else begin
+            check_int($sformatf("zeroed vector %0d [%0d][%0d]", c, p, q), sum_re | sum_im, 0);
+          end
+        end
+      end
+    end
+  endfunction
+
   static function int run();
     failures = 0;
     rsqrt_cases();
@@ -672,6 +747,7 @@ class cfi_ecf_model_selftest;
     saturation_case();
     warm_case();
     rank_one_case();
+    gram_case();
     return failures;
   endfunction
 
