@@ -170,5 +170,21 @@ have not yet left. The properties are:
 Because the tracked sample is chosen freely, the first three properties show that the samples leave in the
 order they arrived, each exactly once, for every sample that leaves. The proof does not show progress.
 Registers without reset start at zero in the proof, which the encoding makes safe: an unwritten location that
-is output in place of the tracked sample reads zero and fails the second property. The task ``prove`` uses
-property-directed reachability and the task ``bmc`` a bounded check of 24 cycles from reset.
+is output in place of the tracked sample reads zero and fails the second property.
+
+The task ``prove`` is an unbounded proof by k-induction of depth 4. To make the properties inductive the
+harness also asserts invariants of the store's state, each checked in the same proof:
+
+* the samples stored in the output buffer, the read in flight, the used part of the RAM, the held register and
+  the skid buffer number exactly the samples in flight, and only the tracked sample carries a one, at the
+  position and with the markers it must have,
+* the block queue, the publication queue, the samples not yet written and the next input carry consecutive
+  block numbers,
+* the pointers are ordered (read, released, queued ends, write), the used count equals the written samples,
+  the unreleased count plus the block queue's count equals the publication queue's count plus the end
+  queue's count, and the buffers' pointers and counts agree,
+* the released samples end with a block's last sample, and every later block end in the RAM is in the end
+  queue.
+
+The task ``cover`` shows within 40 cycles that the tracked sample is output, that the RAM fills, that a block
+ends on the first sample of a two-sample write, and that a sample is output after the pointers have wrapped.

@@ -1,15 +1,15 @@
 [tasks]
 prove
-bmc
+cover
 
 [options]
 prove: mode prove
-bmc: mode bmc
-bmc: depth 24
+prove: depth 4
+cover: mode cover
+cover: depth 40
 
 [engines]
-prove: abc pdr
-bmc: smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang --no-implicit-memories -DFORMAL -I . cfi_ecf_pkg.sv cfi_skid.sv cfi_fifo.sv cfi_sram_1p.sv cfi_ecf_bs_out_buffer.sv cfi_ecf_block_store.sv block_store_formal.sv --top cfi_ecf_block_store_formal
