@@ -161,7 +161,7 @@ have not yet left. The properties are:
 
 * a sample carrying the one leaves only when no earlier sample is still inside,
 * the first sample to leave after all earlier ones have left carries the one,
-* it carries the markers it arrived with and leaves in the block it arrived in,
+* it carries the markers it arrived with,
 * no sample leaves when none is inside, and at most the capacity plus seven samples are inside,
 * every sample leaves with its own block's configuration and publication record,
 * no sample leaves before its block's record has arrived,
