@@ -70,7 +70,7 @@ module cfi_ecf_solver
     return count;
   endfunction
 
-  // a signed 22-bit or 18-bit rounding of a lane sum, then saturation
+  // rounding of a lane sum, then saturation
   function automatic logic signed [HW-1:0] round_sum(logic signed [SumW-1:0] x, int unsigned shift,
                                                      int unsigned width);
     logic signed [RoundSumW-1:0] r;
@@ -108,7 +108,8 @@ module cfi_ecf_solver
   cfi_ecf_cfg_t cfg_q;
   logic [TraceW-1:0] trace_q;
   logic signed [ExpW-1:0] exp_q;
-  logic [RitzW-1:0] trace_n_q;
+  logic signed [ExpW-1:0] exp_report_q;
+  logic [TraceNW-1:0] trace_n_q;
   logic first_q;
 
   // warm start
@@ -128,7 +129,7 @@ module cfi_ecf_solver
 
   // lanes
   cfi_ecf_sv_op_t op_q[1:Stages];
-  cfi_ecf_sv_opa_t bcast_a_q;
+  cfi_ecf_sv_opb_t coef_q;
   cfi_ecf_sv_opb_t bcast_b_q;
   cfi_ecf_sv_cn_t [Lanes-1:0] cn;
   cfi_ecf_sv_shift_t shift_q;
@@ -212,11 +213,13 @@ module cfi_ecf_solver
   // block start, exponent and normalized trace
   logic [TraceLenW-1:0] len;
   logic signed [ExpW-1:0] exp_d;
+  logic signed [ExpW-1:0] exp_report_d;
   logic [TraceW:0] trace_n_d;
 
   always_comb begin
-    len   = trace_len(trace_q);
+    len = trace_len(trace_q);
     exp_d = (len == '0) ? '0 : ExpW'($signed({1'b0, len}) - BlockExpMin);
+    exp_report_d = (len == '0) ? '0 : ExpW'($signed({1'b0, len}) - ReportExpMin);
     if (exp_d > 0) begin
       trace_n_d = ({1'b0, trace_q} + ((TraceW + 1)'(1) << (exp_d - 1))) >> exp_d;
     end else begin
@@ -238,8 +241,9 @@ module cfi_ecf_solver
       trace_q <= pending_q ? pending_trace_q : col_trace_i;
     end
     if (first_q) begin
-      exp_q     <= exp_d;
-      trace_n_q <= RitzW'(trace_n_d);
+      exp_q        <= exp_d;
+      exp_report_q <= exp_report_d;
+      trace_n_q    <= TraceNW'(trace_n_d);
     end
   end
 
@@ -291,8 +295,10 @@ module cfi_ecf_solver
   assign load_done = data_valid_q && (data_row_q == LaneIdxW'(cfg_q.frames - FramesW'(1)));
 
   for (genvar j = 0; j < VectorsMax; j++) begin : gen_start
-    assign start_row[j].re = {start_data_i[StartWordW*j+:StartW], 8'b0};
-    assign start_row[j].im = {start_data_i[StartWordW*j+StartW+:StartW], 8'b0};
+    assign start_row[j].re = {start_data_i[StartWordW*j+:StartW], (BasisFrac - StartFrac)'(0)};
+    assign start_row[j].im = {
+      start_data_i[StartWordW*j+StartW+:StartW], (BasisFrac - StartFrac)'(0)
+    };
     assign row_keep[j] = use_warm_q && (VectorsW'(j) < warm_vectors_q - warm_zero_q);
   end
 
@@ -337,8 +343,8 @@ module cfi_ecf_solver
   assign q_pick = jacobi_q[op.index][jacobi_order[op.col]];
 
   always_ff @(posedge clk_i) begin
-    bcast_a_q.re <= OpAW'(round_sum(sum_re, CoefShift, CoefW));
-    bcast_a_q.im <= OpAW'(round_sum(sum_im, CoefShift, CoefW));
+    coef_q.re <= OpBW'(round_sum(sum_re, CoefShift, CoefW));
+    coef_q.im <= OpBW'(round_sum(sum_im, CoefShift, CoefW));
     unique case (op.kind)
       OpScale: begin
         bcast_b_q.re <= OpBW'({1'b0, rsqrt_mant});
@@ -383,7 +389,7 @@ module cfi_ecf_solver
         .op4_i      (op_q[4]),
         .op5_i      (op_q[5]),
         .op7_i      (op_q[7]),
-        .bcast_a_i  (bcast_a_q),
+        .coef_i     (coef_q),
         .bcast_b_i  (bcast_b_q),
         .cn_i       (cn[t]),
         .shift_i    (shift_q),
@@ -607,7 +613,7 @@ module cfi_ecf_solver
   assign status_valid_o        = publish_done;
   assign status_o.rank         = jacobi_rank;
   assign status_o.zero_columns = zero_count;
-  assign status_o.exponent     = exp_q;
+  assign status_o.exponent     = exp_report_q;
   assign ritz_o                = jacobi_ritz;
   assign start_release_o       = publish_done;
   assign start_release_page_o  = cfg_q.start_page;
@@ -637,7 +643,7 @@ module cfi_ecf_solver
   `CFI_ASSERT(
       SolverTreeOnTime,
       tree_valid == ((op_q[9].kind == OpDot) || (op_q[9].kind == OpNorm) || (op_q[9].kind == OpHDot)))
-  `CFI_ASSERT(SolverTraceRange, first_q |-> trace_n_d[TraceW:RitzW] == '0)
+  `CFI_ASSERT(SolverTraceRange, first_q |-> trace_n_d[TraceW:TraceNW] == '0)
   `CFI_ASSERT(SolverZeroCount, jacobi_done |-> jacobi_zero_count == zero_count)
 
 `ifndef SYNTHESIS
@@ -655,8 +661,8 @@ module cfi_ecf_solver
   `CFI_ASSERT(SolverPageOrder, publish_done |-> publish_o.page == published[0])
 
   // published basis orthonormal within 2^-16 of the identity
-  localparam longint OrthoBound = longint'(1) << 28;
-  localparam longint OrthoUnit = longint'(1) << 44;
+  localparam longint OrthoBound = longint'(1) << (2 * BasisFrac - 16);
+  localparam longint OrthoUnit = longint'(1) << (2 * BasisFrac);
 
   always_ff @(posedge clk_i) begin
     if (rst_ni && publish_done) begin

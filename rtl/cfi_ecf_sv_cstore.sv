@@ -20,7 +20,7 @@ module cfi_ecf_sv_cstore
   localparam int unsigned ShiftedW = CnW + 1;
   localparam int unsigned WideW = CorrW + BlockExpMin + 1;
   localparam logic signed [ExpW-1:0] ExpLow = -ExpW'(BlockExpMin - 1);
-  localparam logic signed [ExpW-1:0] ExpHigh = ExpW'(BlockExpMin);
+  localparam logic signed [ExpW-1:0] ExpHigh = ExpW'(TraceW - BlockExpMin);
 
   // shift by e - 1, then round the last bit half up
   function automatic logic signed [CnW-1:0] normalize(logic signed [CorrW-1:0] x, logic right,

@@ -14,7 +14,7 @@ module cfi_ecf_sv_lane
     input  cfi_ecf_sv_op_t                     op4_i,
     input  cfi_ecf_sv_op_t                     op5_i,
     input  cfi_ecf_sv_op_t                     op7_i,
-    input  cfi_ecf_sv_opa_t                    bcast_a_i,
+    input  cfi_ecf_sv_opb_t                    coef_i,
     input  cfi_ecf_sv_opb_t                    bcast_b_i,
     input  cfi_ecf_sv_cn_t                     cn_i,
     input  cfi_ecf_sv_shift_t                  shift_i,
@@ -35,6 +35,7 @@ module cfi_ecf_sv_lane
 
   typedef struct packed {
     logic signed [PartHiW-1:0] hi;
+    logic signed [PartLoW-1:0] mid;
     logic signed [PartLoW-1:0] lo;
   } part_t;
 
@@ -73,13 +74,14 @@ module cfi_ecf_sv_lane
 
   function automatic part_t partial(logic signed [OpAW-1:0] a, logic signed [OpBW-1:0] b);
     part_t p;
-    p.lo = a * $signed({1'b0, b[BLoW-1:0]});
-    p.hi = a * $signed(b[OpBW-1:BLoW]);
+    p.lo  = a * $signed({1'b0, b[BSliceW-1:0]});
+    p.mid = a * $signed({1'b0, b[2*BSliceW-1:BSliceW]});
+    p.hi  = a * $signed(b[OpBW-1:2*BSliceW]);
     return p;
   endfunction
 
   function automatic logic signed [RealProdW-1:0] join_parts(part_t p);
-    return (RealProdW'(p.hi) <<< BLoW) + RealProdW'(p.lo);
+    return (RealProdW'(p.hi) <<< (2 * BSliceW)) + (RealProdW'(p.mid) <<< BSliceW) + RealProdW'(p.lo);
   endfunction
 
   function automatic logic signed [RoundW-1:0] saturate(logic signed [RoundW-1:0] x,
@@ -115,8 +117,8 @@ module cfi_ecf_sv_lane
     b_d = bcast_b_i;
     unique case (op1_i.kind)
       OpSub: begin
-        a_d = bcast_a_i;
-        b_d = vec_to_b(v_q[op1_i.index]);
+        a_d = vec_to_a(v_q[op1_i.index]);
+        b_d = coef_i;
       end
       OpDot: begin
         b_d = vec_to_b(v_q[op1_i.index]);
@@ -182,7 +184,7 @@ module cfi_ecf_sv_lane
   assign conj_a = ((op3_i.kind == OpProd) && lower) || (op3_i.kind == OpHDot);
   assign conj_b = (op3_i.kind == OpDot) || (op3_i.kind == OpNorm);
 
-  // the halves and the two real products meet in one carry-save sum
+  // the slices and the two real products meet in one carry-save sum
   always_comb begin
     if (conj_a || conj_b) begin
       re_d = ProdW'(join_parts(rr_q)) + ProdW'(join_parts(ii_q));

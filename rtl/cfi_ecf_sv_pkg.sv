@@ -7,41 +7,43 @@ package cfi_ecf_sv_pkg;
   localparam int unsigned LaneIdxW = FrameIdxW;
 
   // number formats
-  localparam int unsigned CnW = 25;
+  localparam int unsigned CnW = 31;
   localparam int unsigned VecW = BasisW;
-  localparam int unsigned WorkW = 26;
-  localparam int unsigned CoefW = 26;
-  localparam int unsigned ProdHW = 27;
-  localparam int unsigned HW = 32;
-  localparam int unsigned NormW = 49;
+  localparam int unsigned WorkW = 29;
+  localparam int unsigned CoefW = 32;
+  localparam int unsigned ProdHW = 33;
+  localparam int unsigned HW = 38;
+  localparam int unsigned NormW = 61;
   localparam int unsigned RsqrtInW = 66;
   localparam int unsigned RsqrtMantW = 26;
   localparam int unsigned RsqrtExpW = 8;
   localparam int unsigned RsqrtLatency = 10;
   localparam int unsigned ColExpW = 10;
-  localparam int unsigned BlockExpMin = 23;
+  localparam int unsigned TraceNW = 30;
+  localparam int unsigned BlockExpMin = 29;
+  localparam int unsigned ReportExpMin = 23;
 
-  // multiplier operands, the B operand is split at BLoW for the partial products
-  localparam int unsigned OpAW = 26;
-  localparam int unsigned OpBW = 27;
-  localparam int unsigned BLoW = 14;
-  localparam int unsigned BHiW = OpBW - BLoW;
-  localparam int unsigned PartLoW = OpAW + BLoW + 1;
+  // multiplier operands, the B operand is cut into three slices for the partial products
+  localparam int unsigned OpAW = 31;
+  localparam int unsigned OpBW = 33;
+  localparam int unsigned BSliceW = 11;
+  localparam int unsigned BHiW = OpBW - 2 * BSliceW;
+  localparam int unsigned PartLoW = OpAW + BSliceW + 1;
   localparam int unsigned PartHiW = OpAW + BHiW;
   localparam int unsigned RealProdW = OpAW + OpBW;
   localparam int unsigned ProdW = RealProdW + 1;
-  localparam int unsigned AccW = 58;
+  localparam int unsigned AccW = 64;
   localparam int unsigned ShiftW = AccW + 2;
   localparam int unsigned ShiftAmtW = 6;
   localparam int unsigned SumW = ProdW + LaneIdxW;
 
   // fixed shifts of the roundings
-  localparam int unsigned CoefShift = 22;
-  localparam int unsigned ProdHShift = 20;
-  localparam int unsigned HShift = 18;
-  localparam int unsigned RotShift = 22;
-  localparam int unsigned ColTarget = 21;
-  localparam int signed FloorBase = 54;
+  localparam int unsigned CoefShift = 26;
+  localparam int unsigned ProdHShift = 24;
+  localparam int unsigned HShift = 22;
+  localparam int unsigned RotShift = 26;
+  localparam int unsigned ColTarget = 27;
+  localparam int signed FloorBase = 74;
 
   // schedule
   localparam int unsigned GsSubOffset = 9;

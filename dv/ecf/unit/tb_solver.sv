@@ -33,6 +33,10 @@ module tb_solver;
     longint h_re[8][8];
     longint h_im[8][8];
     bit zero[8];
+    bit enable_low;
+    bit abort;
+    bit stall;
+    logic [StartRowW-1:0] start_rows[32];
   endclass
 
   logic clk_i = 1'b0;
@@ -120,7 +124,7 @@ module tb_solver;
   endfunction
 
   function automatic int solve_cycles(int n, int k, int i);
-    return 2 * n + 26 + i * iteration_cycles(n, k) + k * n + k * (k + 1) / 2 + k * k;
+    return 2 * n + 27 + i * iteration_cycles(n, k) + k * n + k * (k + 1) / 2 + k * k;
   endfunction
 
   function automatic int hold_cycles(int n, int k, int i);
@@ -216,6 +220,7 @@ module tb_solver;
         errors++;
       end else begin
         b = expected.pop_front();
+        check_time(b);
         if (!status_valid_o || !start_release_o) begin
           $error("block %0d: status or start release missing at publication", b.id);
           errors++;
@@ -297,16 +302,22 @@ module tb_solver;
     end
   end
 
-  always @(negedge clk_i) begin
-    static logic publish_was = 1'b0;
-    if (rst_ni && publish_valid_o && !publish_was && expected.size() > 0 && expected[0].timed) begin
-      block_t b;
-      int t;
-      int formula;
-      b = expected[0];
-      t = cycle - b.start_cycle;
-      formula = solve_cycles(int'(b.cfg.frames), int'(b.cfg.vectors), int'(b.cfg.iters)) +
-          jacobi_cycles[int'(b.cfg.vectors)];
+  // solve time of a block from idle, and the interval between publications of queued blocks, at the
+  // publication edge
+  int last_publish_cycle;
+  int rate_checks;
+
+  function automatic int formula_cycles(block_t b);
+    return solve_cycles(int'(b.cfg.frames), int'(b.cfg.vectors), int'(b.cfg.iters)) +
+        jacobi_cycles[int'(b.cfg.vectors)];
+  endfunction
+
+  function automatic void check_time(block_t b);
+    int t;
+    int formula;
+    formula = formula_cycles(b);
+    if (b.timed) begin
+      t = cycle + 1 - b.start_cycle;
       $display("T(%0d, %0d, %0d) = %0d cycles, J(%0d) = %0d, formula %0d", b.cfg.frames, b.cfg.vectors,
                b.cfg.iters, t, b.cfg.vectors, jacobi_cycles[int'(b.cfg.vectors)], formula);
       if (t != formula) begin
@@ -317,9 +328,17 @@ module tb_solver;
         $error("T(32, 8, 8) = %0d is above 8,192 cycles", t);
         errors++;
       end
+    end else if (!grant_random && !ready_random && last_publish_cycle >= 0 &&
+                 b.start_cycle <= last_publish_cycle) begin
+      t = cycle + 1 - last_publish_cycle;
+      rate_checks++;
+      if (t != formula) begin
+        $error("block %0d: published %0d cycles after the block before it, formula %0d", b.id, t, formula);
+        errors++;
+      end
     end
-    publish_was = publish_valid_o;
-  end
+    last_publish_cycle = cycle + 1;
+  endfunction
 
   // correlation of a block of P pixels
   task automatic make_c(block_t b, int pixels);
@@ -464,13 +483,18 @@ module tb_solver;
     b.h_re = model.h_re;
     b.h_im = model.h_im;
     b.zero = model.zero;
+    drive_block(b);
+  endtask
+
+  // hand one block's columns to the solver and queue what it must publish
+  task automatic drive_block(block_t b);
     expected.push_back(b);
-    for (int m = 0; m < int'(cfg.frames); m++) begin
+    for (int m = 0; m < int'(b.cfg.frames); m++) begin
       col_write_i <= 1'b1;
       col_index_i <= FrameIdxW'(m);
-      col_last_i  <= m == int'(cfg.frames) - 1;
+      col_last_i  <= m == int'(b.cfg.frames) - 1;
       col_trace_i <= TraceW'(b.trace);
-      col_cfg_i   <= cfg;
+      col_cfg_i   <= b.cfg;
       for (int n = 0; n < FramesMax; n++) begin
         col_data_i[n].re <= n <= m ? CorrW'(b.c_re[n][m]) : CorrW'($urandom());
         col_data_i[n].im <= n < m ? CorrW'(b.c_im[n][m]) : (n == m ? '0 : CorrW'($urandom()));
@@ -479,8 +503,8 @@ module tb_solver;
     end
     last_write_cycle = cycle;
     b.start_cycle = cycle;
-    if (timed) begin
-      hold_expected = hold_cycles(int'(cfg.frames), int'(cfg.vectors), int'(cfg.iters));
+    if (b.timed) begin
+      hold_expected = hold_cycles(int'(b.cfg.frames), int'(b.cfg.vectors), int'(b.cfg.iters));
       hold_watch = 1;
     end
     col_write_i <= 1'b0;
@@ -488,6 +512,172 @@ module tb_solver;
     col_data_i  <= 'x;
     col_trace_i <= 'x;
     col_cfg_i   <= 'x;
+  endtask
+
+  // one block of the vector file, 0 at the end of the file
+  function automatic bit read_block(int fd, ref block_t b);
+    string line;
+    string key;
+    int fields;
+    int n;
+    int m;
+    longint re;
+    longint im;
+    int value[16];
+    longint trace;
+    logic [StartRowW-1:0] start_row;
+    logic [BasisRowW-1:0] basis_row;
+    int ritz[8];
+    int zero_mask;
+    b = null;
+    while (!$feof(fd)) begin
+      line = "";
+      void'($fgets(line, fd));
+      if (line.len() == 0 || line[0] == "#") continue;
+      fields = $sscanf(line, "%s", key);
+      if (fields != 1) continue;
+      if (key == "block") begin
+        b = new();
+        foreach (b.c_re[r, c]) begin
+          b.c_re[r][c] = 0;
+          b.c_im[r][c] = 0;
+        end
+        foreach (b.h_re[r, c]) begin
+          b.h_re[r][c] = 0;
+          b.h_im[r][c] = 0;
+        end
+        fields = $sscanf(line, "block %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %h", value[0], value[1],
+                         value[2], value[3], value[4], value[5], value[6], value[7], value[8], value[9],
+                         value[10], value[11], value[12], value[13], value[14], value[15], trace);
+        if (fields != 17) $fatal(1, "vector file: bad block line: %s", line);
+        b.id = value[0];
+        b.cfg = CfgReset;
+        b.cfg.frames = FramesW'(value[1]);
+        b.cfg.vectors = VectorsW'(value[2]);
+        b.cfg.iters = ItersW'(value[3]);
+        b.cfg.rank_mode = value[4] != 0 ? RankAdaptive : RankFixed;
+        b.cfg.rank = RankW'(value[5]);
+        b.cfg.rank_min = RankW'(value[6]);
+        b.cfg.rank_max = RankW'(value[7]);
+        b.cfg.tau = TauW'(value[8]);
+        b.cfg.start_mode = value[9] != 0 ? StartWarm : StartLoaded;
+        b.cfg.start_page = value[10][0];
+        b.cfg.pixels = PixelsW'(value[11]);
+        b.timed = value[12] != 0;
+        b.enable_low = value[13] != 0;
+        b.abort = value[14] != 0;
+        b.stall = value[15] != 0;
+        b.trace = trace;
+        b.start_cycle = -1;
+      end else if (b == null) begin
+        $fatal(1, "vector file: %s before a block line", key);
+      end else if (key == "start") begin
+        if ($sscanf(line, "start %d %h", n, start_row) != 2) $fatal(1, "vector file: bad line: %s", line);
+        b.start_rows[n] = start_row;
+      end else if (key == "c") begin
+        if ($sscanf(line, "c %d %d %d %d", n, m, re, im) != 4) $fatal(1, "vector file: bad line: %s", line);
+        b.c_re[n][m] = re;
+        b.c_im[n][m] = im;
+      end else if (key == "h") begin
+        if ($sscanf(line, "h %d %d %d %d", n, m, re, im) != 4) $fatal(1, "vector file: bad line: %s", line);
+        b.h_re[n][m] = re;
+        b.h_im[n][m] = im;
+      end else if (key == "zero") begin
+        if ($sscanf(line, "zero %h", zero_mask) != 1) $fatal(1, "vector file: bad line: %s", line);
+        for (int j = 0; j < 8; j++) b.zero[j] = zero_mask[j];
+      end else if (key == "result") begin
+        if ($sscanf(line, "result %d %d %d %d", value[0], value[1], value[2], value[3]) != 4) begin
+          $fatal(1, "vector file: bad line: %s", line);
+        end
+        b.rank = value[0];
+        b.status.rank = RankW'(value[0]);
+        b.status.zero_columns = VectorsW'(value[1]);
+        b.status.exponent = ExpW'(value[2]);
+        b.started_warm = value[3] != 0;
+      end else if (key == "ritz") begin
+        if ($sscanf(line, "ritz %d %d %d %d %d %d %d %d", ritz[0], ritz[1], ritz[2], ritz[3], ritz[4], ritz[5],
+                    ritz[6], ritz[7]) != 8) begin
+          $fatal(1, "vector file: bad line: %s", line);
+        end
+        for (int j = 0; j < 8; j++) b.ritz[j] = RitzW'(ritz[j]);
+      end else if (key == "basis") begin
+        if ($sscanf(line, "basis %d %h", n, basis_row) != 2) $fatal(1, "vector file: bad line: %s", line);
+        b.basis_rows[n] = basis_row;
+      end else if (key == "end") begin
+        return 1;
+      end else begin
+        $fatal(1, "vector file: unknown line: %s", line);
+      end
+    end
+    if (b != null) $fatal(1, "vector file ends inside block %0d", b.id);
+    return 0;
+  endfunction
+
+  // reset the solver between blocks, dropping what it had not published
+  task automatic reset_solver();
+    rst_ni = 1'b0;
+    repeat (3) @(negedge clk_i);
+    expected.delete();
+    release_page.delete();
+    release_time.delete();
+    last_publish_cycle = -1;
+    rst_ni = 1'b1;
+    if (warm_valid_o !== 1'b0 || store_free_o !== 1'b1) begin
+      $error("reset left the warm-valid flag at %b and the store free flag at %b", warm_valid_o, store_free_o);
+      errors++;
+    end
+  endtask
+
+  // every block of the vector file in order, with the results of the bit-exact study
+  task automatic run_vectors(string path);
+    int fd;
+    block_t b;
+    int prev_zeroed;
+    bit aborted;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open the vector file %s", path);
+    prev_zeroed = 0;
+    aborted = 0;
+    while (read_block(fd, b)) begin
+      if (b.stall && !grant_random) begin
+        drain();
+        grant_random = 1;
+        ready_random = 1;
+        release_delay_max = 3000;
+      end
+      if (b.timed || b.enable_low || b.abort) drain();
+      if (b.enable_low) begin
+        enable_i = 1'b0;
+        @(negedge clk_i);
+        enable_i = 1'b1;
+      end
+      while (!store_free_o) @(negedge clk_i);
+      start_pages[b.cfg.start_page] = b.start_rows;
+      if (b.started_warm) warm_starts++;
+      if (b.started_warm && prev_zeroed > 0) warm_zero_starts++;
+      if (b.cfg.start_mode == StartWarm && !b.started_warm) warm_refused++;
+      if (b.status.zero_columns != 0) zeroed_blocks++;
+      block_count++;
+      drive_block(b);
+      if (b.abort) begin
+        repeat (300) @(negedge clk_i);
+        reset_solver();
+        block_count--;
+        aborted = 1;
+      end else begin
+        prev_zeroed = int'(b.status.zero_columns);
+      end
+    end
+    $fclose(fd);
+    drain();
+    if (warm_valid_o !== 1'b1) begin
+      $error("warm-valid flag %b after the last publication, expected 1", warm_valid_o);
+      errors++;
+    end
+    if (!aborted) begin
+      $error("no block of the vector file was reset while solved");
+      errors++;
+    end
   endtask
 
   function automatic cfi_ecf_cfg_t make_cfg(int n, int k, int i, cfi_ecf_rank_mode_e mode, int rank,
@@ -522,39 +712,11 @@ module tb_solver;
     end
   endtask
 
-  initial begin
+  // random blocks with results from the transaction-level model
+  task automatic run_model();
     cfi_ecf_cfg_t cfg;
     int n;
     int k;
-    errors = 0;
-    checked = 0;
-    warm_starts = 0;
-    warm_zero_starts = 0;
-    warm_refused = 0;
-    zeroed_blocks = 0;
-    cycle = 0;
-    block_count = 0;
-    hold_watch = 0;
-    foreach (jacobi_cycles[j]) jacobi_cycles[j] = -1;
-    model = new();
-    grant_random = 0;
-    ready_random = 0;
-    release_delay_max = 0;
-    rst_ni = 1'b0;
-    enable_i = 1'b1;
-    col_write_i = 1'b0;
-    col_last_i = 1'b0;
-    col_index_i = '0;
-    col_data_i = 'x;
-    col_trace_i = 'x;
-    col_cfg_i = 'x;
-    page_release_i = 1'b0;
-    page_release_page_i = 1'b0;
-    fill_page(0, PageCosine);
-    fill_page(1, PageRandom);
-    repeat (4) @(negedge clk_i);
-    rst_ni = 1'b1;
-    @(negedge clk_i);
 
     // solve time at the two named configurations, first with a warm-up block of each K for J(K)
     run_block(make_cfg(8, 2, 1, RankFixed, 0, StartLoaded, 0), DataRandom, 0, 0, PixelsTest);
@@ -613,17 +775,8 @@ module tb_solver;
     // reset in the middle of a warm solve; the next warm-mode block starts from its page
     run_block(make_cfg(20, 6, 3, RankAdaptive, 2, StartWarm, 0), DataRandom, 0, 0, 128);
     repeat (300) @(negedge clk_i);
-    rst_ni = 1'b0;
-    repeat (3) @(negedge clk_i);
-    expected.delete();
-    release_page.delete();
-    release_time.delete();
+    reset_solver();
     model.reset();
-    rst_ni = 1'b1;
-    if (warm_valid_o !== 1'b0 || store_free_o !== 1'b1) begin
-      $error("reset left the warm-valid flag at %b and the store free flag at %b", warm_valid_o, store_free_o);
-      errors++;
-    end
     block_count--;
     run_block(make_cfg(20, 6, 3, RankAdaptive, 2, StartWarm, 0), DataRandom, 0, 0, 128);
     drain();
@@ -649,6 +802,49 @@ module tb_solver;
     end
     drain();
     repeat (50) @(negedge clk_i);
+  endtask
+
+  string vector_path;
+
+  initial begin
+    errors = 0;
+    checked = 0;
+    warm_starts = 0;
+    warm_zero_starts = 0;
+    warm_refused = 0;
+    zeroed_blocks = 0;
+    cycle = 0;
+    block_count = 0;
+    hold_watch = 0;
+    last_publish_cycle = -1;
+    rate_checks = 0;
+    foreach (jacobi_cycles[j]) jacobi_cycles[j] = -1;
+    model = new();
+    grant_random = 0;
+    ready_random = 0;
+    release_delay_max = 0;
+    rst_ni = 1'b0;
+    enable_i = 1'b1;
+    col_write_i = 1'b0;
+    col_last_i = 1'b0;
+    col_index_i = '0;
+    col_data_i = 'x;
+    col_trace_i = 'x;
+    col_cfg_i = 'x;
+    page_release_i = 1'b0;
+    page_release_page_i = 1'b0;
+    fill_page(0, PageCosine);
+    fill_page(1, PageRandom);
+    repeat (4) @(negedge clk_i);
+    rst_ni = 1'b1;
+    @(negedge clk_i);
+
+    if ($test$plusargs("model")) begin
+      run_model();
+    end else begin
+      if (!$value$plusargs("vectors=%s", vector_path)) vector_path = "dv/ecf/tests/cases/solver_vectors.txt";
+      run_vectors(vector_path);
+    end
 
     if (hold_watch) begin
       $error("the store hold of a timed block was never seen");
@@ -659,6 +855,11 @@ module tb_solver;
     end
     $display("%0d blocks checked: %0d warm starts, %0d with a zeroed warm vector, %0d warm refused, %0d with zeroed columns",
              checked, warm_starts, warm_zero_starts, warm_refused, zeroed_blocks);
+    $display("%0d intervals between queued blocks checked against T", rate_checks);
+    if (rate_checks == 0) begin
+      $error("no interval between the publications of queued blocks was checked");
+      errors++;
+    end
     if (warm_starts == 0 || warm_zero_starts == 0 || warm_refused == 0 || zeroed_blocks == 0) begin
       $error("a warm start, a zeroed warm vector, a refused warm start or a zeroed column was not exercised");
       errors++;
