@@ -351,14 +351,18 @@ module cfi_ecf_jacobi
       if (engine_valid && !engine_block.is_q) begin
         for (int unsigned x = 0; x < VectorsMax; x++) begin
           for (int unsigned pairs = 1; pairs <= Pairs; pairs++) begin
-            if (pair_last_q == PairW'(pairs - 1) && h_hit(h_source(pairs, x, x))) begin
+            if (pair_last_q == PairW'(pairs - 1) && h_hit(
+                    engine_block, h_source(pairs, x, x)
+                )) begin
               diag_ready_q[x] <= 1'b1;
             end
           end
         end
         for (int unsigned i = 0; i < Pairs; i++) begin
           for (int unsigned pairs = 1; pairs <= Pairs; pairs++) begin
-            if (pair_last_q == PairW'(pairs - 1) && h_hit(h_source(pairs, 2 * i, 2 * i + 1))) begin
+            if (pair_last_q == PairW'(pairs - 1) && h_hit(
+                    engine_block, h_source(pairs, 2 * i, 2 * i + 1)
+                )) begin
               off_ready_q[i] <= 1'b1;
             end
           end
@@ -394,8 +398,8 @@ module cfi_ecf_jacobi
 
   // the orientation and the entry within the block do not decide the hit
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic h_hit(source_t source);
-    return source.valid && engine_block.p == source.p && engine_block.q == source.q;
+  function automatic logic h_hit(block_t block, source_t source);
+    return source.valid && block.p == source.p && block.q == source.q;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -537,7 +541,7 @@ module cfi_ecf_jacobi
       logic write;
 
       assign source = Source[pair_last_q];
-      assign write  = engine_valid && !engine_block.is_q && h_hit(source);
+      assign write  = engine_valid && !engine_block.is_q && h_hit(engine_block, source);
 
       // the solver loads page 0, and round r reads page r mod 2 and writes the other
       always_ff @(posedge clk_i) begin
