@@ -94,7 +94,7 @@ Ports
    * - ``basis_data_o``
      - out
      - ``BasisRowW``
-     - Element n of vector j in bits [48j+47:48j], real s1.22 in the low 24 bits
+     - Element n of vector j in bits [56j+55:56j], real s1.26 in the low 28 bits
    * - ``page_release_i``
      - in
      - 1
@@ -122,7 +122,7 @@ Ports
    * - ``status_o``
      - out
      - ``cfi_ecf_status_t``
-     - {rank k, zeroed columns Z, exponent e}
+     - {rank k, zeroed columns Z, exponent e_reg}
    * - ``ritz_o``
      - out
      - ``RitzW x VectorsMax``
@@ -177,46 +177,50 @@ Formats
      - exact
    * - e, block exponent
      - 7-bit signed
-     - 
+     -
+     - -28 to 17
+   * - e_reg, reported exponent
+     - 7-bit signed
+     -
      - -22 to 23
    * - Cn[n][m]
-     - 25-bit signed
+     - 31-bit signed
      - 2^e input LSB squared
-     - magnitude of each part at most 2^23
+     - magnitude of each part at most 2^29
    * - trace_n
-     - 24-bit unsigned
+     - 30-bit unsigned
      - 2^e input LSB squared
-     - 2^22 to 2^23, or 0
+     - 2^28 to 2^29, or 0
    * - V, q, start and published vectors
-     - 24-bit signed, s1.22
-     - 2^-22
+     - 28-bit signed, s1.26
+     - 2^-26
      -
    * - start value
      - 16-bit signed, s1.14
      - 2^-14
      -
    * - w, working column
-     - 26-bit signed
+     - 29-bit signed
      - 2^G (per column)
-     - magnitude at most 2^21 after each column shift
+     - magnitude at most 2^27 after each column shift
    * - r, projection coefficient
-     - 26-bit signed, saturated
+     - 32-bit signed, saturated
      - unit of w
      -
    * - S, squared norm
-     - 49-bit unsigned
+     - 61-bit unsigned
      - unit of w squared
      -
    * - u, product Cn q for H
-     - 27-bit signed, saturated
+     - 33-bit signed, saturated
      - 2^-2 of Cn
      -
    * - H[i][j]
-     - 32-bit signed, saturated
+     - 38-bit signed, saturated
      - 2^-6 of Cn
      -
    * - lane accumulator
-     - 58-bit signed
+     - 64-bit signed
      -
      - every sum below fits without wrapping
 
@@ -241,22 +245,25 @@ column.
 Normalization
 -------------
 
-The block exponent is chosen so that the normalized trace has its leading one at bit 22:
+The block exponent is chosen so that the normalized trace has its leading one at bit 28:
 
 .. code-block:: none
 
-   L       = len(trace)
-   e       = L - 23            when trace > 0
-   e       = 0                 when trace = 0
-   Cn[n][m] = R(C[n][m], e)    for n <= m < N
-   Cn[m][n] = conj(Cn[n][m])   for n < m < N
-   trace_n = R(trace, e)
+   L        = len(trace)
+   e        = L - 29            when trace > 0
+   e        = 0                 when trace = 0
+   e_reg    = L - 23            when trace > 0
+   e_reg    = 0                 when trace = 0
+   Cn[n][m] = R(C[n][m], e)     for n <= m < N
+   Cn[m][n] = conj(Cn[n][m])    for n < m < N
+   trace_n  = R(trace, e)
 
 The rounding is applied to the upper triangle and the lower triangle is its conjugate, so Cn is exactly
 Hermitian. Because C is positive semidefinite, every part of every entry is at most the trace in magnitude,
-so every part of Cn is at most 2^23 in magnitude and trace_n lies between 2^22 and 2^23. An all-zero C has
-e = 0, Cn = 0 and trace_n = 0. The exponent e is reported in ``status_o`` and in LAST_BLOCK, and a Ritz value
-λ of Cn stands for λ · 2^e in units of the input LSB squared.
+so every part of Cn is at most 2^29 in magnitude and trace_n lies between 2^28 and 2^29. An all-zero C has
+e = 0, Cn = 0 and trace_n = 0. A Ritz value λ of Cn stands for λ · 2^e in units of the input LSB squared.
+The exponent reported in ``status_o`` and in LAST_BLOCK is e_reg, which is e + 6 for a nonzero trace, so a
+reported Ritz value RITZ stands for about RITZ · 2^e_reg as the Rayleigh-Ritz chapter states.
 
 Start vectors
 -------------
@@ -265,11 +272,11 @@ The solve reads rows n = 0 to N - 1 of its start page, in that order, each with 
 ``start_read_o`` at ``start_addr_o`` = {page, n}, where page is ``start_page`` of the block's configuration.
 A request stays up until it is taken on an edge with ``start_grant_i`` high, and the next row is requested in
 the following cycle. Start value j of row n (bits [32j+15:32j] real, [32j+31:32j+16] imaginary, s1.14) is
-widened to s1.22:
+widened to s1.26:
 
 .. code-block:: none
 
-   s[n][j] = start value * 2^8
+   s[n][j] = start value * 2^12
 
 The warm-valid flag (``warm_valid_o``) is cleared by reset and in every cycle ``enable_i`` is 0, and it is set
 on the edge that publishes a basis while ``enable_i`` is 1. Every publication, whatever ``enable_i``, makes
@@ -298,12 +305,13 @@ Product with C
 .. code-block:: none
 
    W_j[t] = sum over m < N of Cn[t][m] * V[m][j]          t < N, exact
-   g      = slen(W_j) - 21
+   g      = slen(W_j) - 27
    w[t]   = R(W_j[t], g)
    G      = g
 
-After the shift every part of w is at most 2^21 in magnitude. G is the column's exponent, w[t] · 2^G
-approximates the exact value W_j[t] in units of 2^-22 of Cn. A column of zeros gives g = -21 and w = 0.
+After the shift every part of w is at most 2^27 in magnitude. The rounding can reach 2^27 itself, so w is
+held in 29-bit parts and never saturated. G is the column's exponent, w[t] · 2^G approximates the exact
+value W_j[t] in units of 2^-26 of Cn. A column of zeros gives g = -27 and w = 0.
 
 Gram-Schmidt
 ~~~~~~~~~~~~
@@ -313,11 +321,11 @@ pass takes every coefficient from the same w and then subtracts them together:
 
 .. code-block:: none
 
-   r_i    = sat26(R(sum over t < N of conj(q_i[t]) * w[t], 22))      i < j
-   a[t]   = w[t] * 2^22 - sum over i < j of q_i[t] * r_i             exact
-   g      = slen(a) - 21
+   r_i    = sat32(R(sum over t < N of conj(q_i[t]) * w[t], 26))      i < j
+   a[t]   = w[t] * 2^26 - sum over i < j of q_i[t] * r_i             exact
+   g      = slen(a) - 27
    w[t]   = R(a[t], g)
-   G      = G + g - 22
+   G      = G + g - 26
 
 A zeroed column q_i is zero, so its r_i is zero and it takes no part in the result. Column 0 has no pass.
 
@@ -327,18 +335,18 @@ Norm, floor and scaling
 .. code-block:: none
 
    S      = sum over t < N of Re(w[t])^2 + Im(w[t])^2
-   F      = 54 - 2 * G
+   F      = 74 - 2 * G
    zeroed = S < 2^max(F, 0)
 
-The floor compares the residual with the nominal normalized trace 2^23. In units of Cn the squared residual
-is S · 2^(2G - 44), and the column is zeroed when it is below 2^10, that is when the residual's norm is below
-2^-18 of 2^23. S = 0 is always zeroed, so an all-zero C zeroes every column. A column that is not zeroed is
+The floor compares the residual with the nominal normalized trace 2^29. In units of Cn the squared residual
+is S · 2^(2G - 52), and the column is zeroed when it is below 2^22, that is when the residual's norm is below
+2^-18 of 2^29. S = 0 is always zeroed, so an all-zero C zeroes every column. A column that is not zeroed is
 scaled by the reciprocal square root of S, a mantissa m (26 bits, unsigned) and an exponent x (8 bits,
 signed) with S^(-1/2) approximately m · 2^x, as the Rayleigh-Ritz chapter defines them:
 
 .. code-block:: none
 
-   q_j[t] = sat24(R(w[t] * m, -(x + 22)))      not zeroed
+   q_j[t] = sat28(R(w[t] * m, -(x + 26)))      not zeroed
    q_j[t] = 0                                  zeroed
 
 A zeroed column gives W_j = 0 in the next iteration and is zeroed again, so it stays zero for the rest of the
@@ -352,13 +360,13 @@ After the last iteration the lanes form the upper triangle of H = V^H Cn V from 
 .. code-block:: none
 
    W_j[t]  = sum over m < N of Cn[t][m] * q_j[m]                       exact
-   u_j[t]  = sat27(R(W_j[t], 20))                                     2^-2 of Cn
-   H[i][j] = sat32(R(sum over t < N of conj(q_i[t]) * u_j[t], 18))    i <= j, 2^-6 of Cn
+   u_j[t]  = sat33(R(W_j[t], 24))                                     2^-2 of Cn
+   H[i][j] = sat38(R(sum over t < N of conj(q_i[t]) * u_j[t], 22))    i <= j, 2^-6 of Cn
    Im H[j][j] = 0
 
 The entries are written to ``cfi_ecf_jacobi`` one a cycle, column by column (j = 0 to K-1, and i = 0 to j
 within a column). The Jacobi unit then gets the zeroed columns z_j, trace_n and the block's configuration.
-It returns the unitary Q (columns are the eigenvectors of H, complex s1.22), the sorted order o_0 to
+It returns the unitary Q (columns are the eigenvectors of H, complex s1.26), the sorted order o_0 to
 o_(K-1) (largest Ritz value first, zeroed columns last), the sorted Ritz values, Z and the rank k, as the
 Rayleigh-Ritz chapter defines them.
 
@@ -369,7 +377,7 @@ The published vector in sorted position p is:
 
 .. code-block:: none
 
-   v_p[t] = sat24(R(sum over i < K of q_i[t] * Q[i][o_p], 22))        p < K - Z
+   v_p[t] = sat28(R(sum over i < K of q_i[t] * Q[i][o_p], 26))        p < K - Z
    v_p[t] = 0                                                          K - Z <= p < K, and p >= K
 
 The solver writes rows n = 0 to N - 1 of the basis page, in that order on consecutive cycles, with
@@ -379,18 +387,20 @@ in publication order after reset. A page is in use from the edge that publishes 
 
 ``publish_valid_o`` rises in the cycle after the last row and carries {page, k}. The publication is the edge
 on which ``publish_valid_o`` and ``publish_ready_i`` are both high. In that cycle ``status_valid_o`` and
-``start_release_o`` are high, ``status_o`` is {k, Z, e}, ``ritz_o`` holds the sorted Ritz values (zero for
+``start_release_o`` are high, ``status_o`` is {k, Z, e_reg}, ``ritz_o`` holds the sorted Ritz values (zero for
 j ≥ K), and ``start_release_page_o`` is the block's start page. Blocks are published in the order their last
 columns were written.
 
 Solve time
 ----------
 
-The solve time T(N, K, I) counts the edges from the one that writes a block's last column to the one on
-which ``publish_valid_o`` rises, for a solver that is idle when the column is written, ``start_grant_i`` high,
-the page free. J(K) is the number of cycles from the one in which ``start_i`` of the Rayleigh-Ritz unit is
-high to the one in which its ``done_o`` is high, which depends only on K. The schedule is fixed and depends on
-no data. Cycle 0 is the first cycle of the solve.
+The solve time T(N, K, I) counts the edges from the one that writes a block's last column to the one that
+publishes its basis, the edge on which ``publish_valid_o`` and ``publish_ready_i`` are both high, for a solver
+that is idle when the column is written, ``start_grant_i`` and ``publish_ready_i`` high and the page free.
+J(K) is the number of cycles from the one in which ``start_i`` of the Rayleigh-Ritz unit is high to the one in
+which its ``done_o`` is high, as the Rayleigh-Ritz chapter states it (189 cycles for K = 2 and 1,365 for
+K = 7 and 8). The schedule is fixed and depends on no data. Cycle 0 is the first cycle of the solve, the one
+after the edge that writes the last column.
 
 .. list-table::
    :header-rows: 1
@@ -419,18 +429,19 @@ no data. Cycle 0 is the first cycle of the solve.
    * - Rows (``basis_write_o``)
      - D + J(K) + K² + 9
      - N
-   * - Publication (``publish_valid_o``)
+   * - Publication (``publish_valid_o`` high)
      - D + J(K) + K² + N + 9
-     -
+     - 1
 
 .. code-block:: none
 
    It(N, K)      = K*N + (K^2 + 113*K - 74) / 2
-   T(N, K, I)    = 2*N + 26 + I * It(N, K) + K*N + K*(K+1)/2 + K^2 + J(K)
+   T(N, K, I)    = 2*N + 27 + I * It(N, K) + K*N + K*(K+1)/2 + K^2 + J(K)
    Hold(N, K, I) = N + 1 + I * It(N, K) + K*N
 
-Hold(N, K, I) counts the edges from the one that writes the last column to the one on which
-``store_free_o`` rises, which is the edge after the last read of C.
+The publication edge ends the first cycle of ``publish_valid_o``. Hold(N, K, I) counts the edges from the
+one that writes the last column to the one on which ``store_free_o`` rises, which is the edge after the last
+read of C.
 
 Within an iteration the K·N products of W come first, one a cycle. Column j of Gram-Schmidt then takes
 26 cycles for j = 0 and 56 + j cycles for 1 ≤ j ≤ K - 2, and the last column takes 2K + 48 cycles to the first
@@ -441,10 +452,11 @@ Column j + 1 starts max(7 - j, 1) cycles after the scaling of column j, because 
 last coefficient product.
 
 A cycle in which ``start_read_o`` is high and ``start_grant_i`` is low adds one cycle to T, and so does every
-cycle the rows wait for the page. A solve that waits for the block before it starts later, and its T is
-counted from its first cycle. Hold is counted in the same way. One solve runs at a time and the next starts in
-the cycle after the publication, so back-to-back blocks whose correlation matrices are ready in time are solved
-at one block every T(N, K, I) + 1 cycles.
+cycle the rows wait for the page and every cycle ``publish_valid_o`` waits for ``publish_ready_i``. One solve
+runs at a time. A block whose last column is written while the solver is busy starts on the publication edge
+of the block before it, that is, its cycle 0 is the cycle after that edge, and its T and Hold are counted from
+that edge. Blocks whose correlation matrices are handed over before the publication of the block before
+them are therefore published one every T(N, K, I) cycles.
 
 At the limits:
 
@@ -455,15 +467,17 @@ At the limits:
      - T(N, K, I)
      - Hold(N, K, I)
    * - 32, 8, 8
-     - 6,070 + J(8)
+     - 6,071 + J(8) = 7,436
      - 5,913
    * - 8, 2, 1
-     - 159 + J(2)
+     - 160 + J(2) = 349
      - 119
 
-T(32, 8, 8) must be at most 8,192 cycles, which leaves 2,122 cycles for J(8). The solver unit testbench
-(``tb_solver``) measures T and Hold at both configurations and compares them with the formulas, with J(K)
-taken from the Rayleigh-Ritz unit's ports.
+T(32, 8, 8) must be at most 8,192 cycles, which leaves 2,121 cycles for J(8). The solver unit testbench
+(``tb_solver``) measures T and Hold of a block solved from idle at both configurations and compares them with
+the formulas, with J(K) taken from the Rayleigh-Ritz unit's ports. It also compares the interval between the
+publications of every pair of queued blocks without stalls with T of the later block. The figures in the
+table are those it printed.
 
 Orthonormality
 --------------
@@ -472,11 +486,12 @@ For every published block and every pair of published vectors p, p' < K - Z:
 
 .. code-block:: none
 
-   | sum over n < N of conj(v_p[n]) * v_p'[n]  -  delta(p, p') * 2^44 |  <=  2^28
+   | sum over n < N of conj(v_p[n]) * v_p'[n]  -  delta(p, p') * 2^52 |  <=  2^36
 
 that is, the Gram matrix is within 2^-16 of the identity in every real and imaginary part. The vectors in
-positions p ≥ K - Z are exactly zero. The bound holds when the Jacobi unit returns a Q whose columns are
-orthonormal within 2^-14, and a simulation-only check in the solver asserts it on every publication.
+positions p ≥ K - Z are exactly zero. The bound is not derived. A simulation-only check in the solver asserts
+it on every publication, and the largest deviation over the blocks of the unit testbench's vector file is
+2^-21.7.
 
 Datapath
 --------
@@ -498,9 +513,11 @@ and a published row is read from one lane.
    * - 1
      - Normalization of Cn, operand selection in the lanes
    * - 2
-     - Eight partial products per lane, 26 x 14 and 26 x 13 bits
+     - Twelve partial products per lane, the 31-bit A operand times three 11-bit slices of the 33-bit
+       B operand
    * - 3
-     - Complex product, with either operand conjugated
+     - Complex product, the slices of both real products summed in one carry-save tree, with either operand
+       conjugated
    * - 4
      - Accumulation, or the first level of the sum over the lanes
    * - 5
@@ -510,7 +527,9 @@ and a published row is read from one lane.
    * - 7
      - Rounding of the last bit, saturation and write into V, W or the working value
 
-The sum over the 32 lanes has five adder levels and leaves the tree in stage 9. The sequencer issues the
+The A operand is Cn, the working value or a vector element, and the B operand is a vector element, the
+coefficient r, the mantissa m, u or an entry of Q, so a subtraction multiplies q_i[t] by the broadcast
+coefficient. The sum over the 32 lanes has five 70-bit adder levels and leaves the tree in stage 9. The sequencer issues the
 operations of the schedule above, one a cycle, with the gaps that the latencies need, and never waits on
 data.
 
@@ -523,3 +542,19 @@ page in use, that a page is released only while in use, and that pages are publi
 simulation only it also checks on every handover that C is Hermitian positive semidefinite in the sense that
 every diagonal entry is non-negative and |C[n][m]|² ≤ C[n][n] · C[m][m], and checks the orthonormality bound
 above.
+
+Unit testbench
+--------------
+
+The unit testbench ``tb_solver`` drives the blocks of the vector file ``dv/ecf/tests/cases/solver_vectors.txt``
+in order and compares, bit for bit, every entry of H and the zeroed flags handed to the Rayleigh-Ritz unit,
+and every basis row, the rank, the status and the Ritz values at each publication. The file is written by
+``dv/ecf/unit/gen_solver_vectors.py`` with ``solve()`` of the bit-exact precision study at the widened formats
+(Cn 6 bits wider, working column 27 bits, vectors s1.26, Q s1.28, c and σ s1.27), which is an implementation of
+the arithmetic above apart from the RTL, and the file names the command that wrote it. The generator also
+applies the warm start rule. The 38 blocks cover random, full-scale and clutter-like C of N = 8 to 32 and
+K = 2 to 8, rank-deficient, all-zero and one-sample C, I = 1 and 16, fixed and adaptive rank, start pages of
+two directions, warm starts with and without a zeroed vector of the warm result, a warm start refused after
+ENABLE was low, a reset in the middle of a solve, and random blocks back to back with grant, ready and page
+stalls. With ``+model`` the testbench instead draws random blocks and takes the results from the
+transaction-level model of the block.
