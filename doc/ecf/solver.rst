@@ -552,7 +552,7 @@ and every basis row, the rank, the status and the Ritz values at each publicatio
 ``dv/ecf/unit/gen_solver_vectors.py`` with ``solve()`` of the bit-exact precision study at the widened formats
 (Cn 6 bits wider, working column 27 bits, vectors s1.26, Q s1.28, c and σ s1.27), which is an implementation of
 the arithmetic above apart from the RTL, and the file names the command that wrote it. The generator also
-applies the warm start rule. The 38 blocks cover random, full-scale and clutter-like C of N = 8 to 32 and
+applies the warm start rule. The 39 blocks cover random, full-scale and clutter-like C of N = 8 to 32 and
 K = 2 to 8, rank-deficient, all-zero and one-sample C, I = 1 and 16, fixed and adaptive rank, start pages of
 two directions, warm starts with and without a zeroed vector of the warm result, a warm start refused after
 ENABLE was low, a reset in the middle of a solve, and random blocks back to back with grant, ready and page
