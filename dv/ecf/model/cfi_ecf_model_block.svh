@@ -51,10 +51,10 @@ class cfi_ecf_exp_block;
 
   // Jacobi time J(K) of the Rayleigh-Ritz unit
   static function longint jacobi_time(int vectors);
-    if (vectors <= 2) return 184;
-    if (vectors <= 4) return 557;
-    if (vectors <= 6) return 949;
-    return 1330;
+    if (vectors <= 2) return 189;
+    if (vectors <= 4) return 572;
+    if (vectors <= 6) return 974;
+    return 1365;
   endfunction
 
   // Earliest edge of the publication: the corner turn reads the block after its last beat at one sample a

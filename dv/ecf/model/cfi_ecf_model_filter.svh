@@ -16,8 +16,8 @@ class cfi_ecf_filter_model;
       sum_re += vr * xi[n] + vi * xq[n];
       sum_im += vr * xq[n] - vi * xi[n];
     end
-    c_re = longint'(cfi_ecf_saturate(cfi_ecf_round_shift(sum_re, 6), 36, clipped));
-    c_im = longint'(cfi_ecf_saturate(cfi_ecf_round_shift(sum_im, 6), 36, clipped));
+    c_re = longint'(cfi_ecf_saturate(cfi_ecf_round_shift(sum_re, BasisFrac - 16), 36, clipped));
+    c_im = longint'(cfi_ecf_saturate(cfi_ecf_round_shift(sum_im, BasisFrac - 16), 36, clipped));
   endfunction
 
   // y of one pixel in s19.12 from its ensemble x and the first rank vectors of the published basis rows
@@ -34,8 +34,8 @@ class cfi_ecf_filter_model;
     for (int n = 0; n < frames; n++) begin
       cfi_ecf_wide_t sum_re;
       cfi_ecf_wide_t sum_im;
-      sum_re = (cfi_ecf_wide_t'(xi[n]) <<< 38) + (1 << 25);
-      sum_im = (cfi_ecf_wide_t'(xq[n]) <<< 38) + (1 << 25);
+      sum_re = (cfi_ecf_wide_t'(xi[n]) <<< (BasisFrac + 16)) + (cfi_ecf_wide_t'(1) <<< (BasisFrac + 3));
+      sum_im = (cfi_ecf_wide_t'(xq[n]) <<< (BasisFrac + 16)) + (cfi_ecf_wide_t'(1) <<< (BasisFrac + 3));
       for (int j = 0; j < rank; j++) begin
         cfi_ecf_wide_t vr;
         cfi_ecf_wide_t vi;
@@ -44,8 +44,8 @@ class cfi_ecf_filter_model;
         sum_re -= vr * c_re[j] - vi * c_im[j];
         sum_im -= vr * c_im[j] + vi * c_re[j];
       end
-      yi[n] = int'(cfi_ecf_saturate(sum_re >>> 26, FiltW, clipped));
-      yq[n] = int'(cfi_ecf_saturate(sum_im >>> 26, FiltW, clipped));
+      yi[n] = int'(cfi_ecf_saturate(sum_re >>> (BasisFrac + 4), FiltW, clipped));
+      yq[n] = int'(cfi_ecf_saturate(sum_im >>> (BasisFrac + 4), FiltW, clipped));
     end
   endfunction
 

@@ -2,7 +2,7 @@ package cfi_ecf_model_pkg;
 
   import cfi_ecf_pkg::*;
 
-  // products of 44-bit sums and 24-bit values pass 64 bits, so wide values are 128-bit two's complement
+  // products of 44-bit sums and 28-bit values pass 64 bits, so wide values are 128-bit two's complement
   localparam int WideW = 128;
   typedef bit signed [WideW-1:0] cfi_ecf_wide_t;
 

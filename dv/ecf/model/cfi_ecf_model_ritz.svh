@@ -2,18 +2,21 @@
 class cfi_ecf_ritz_model;
 
   localparam int Sweeps = 5;
+  localparam int RitzValueW = 30;
 
   int vectors;
   bit zero[VectorsMax];
 
-  // Q[row][column] on q_o, s1.22 parts, index order
+  // Q[row][column] on q_o, s1.26 parts, index order
   longint q_re[VectorsMax][VectorsMax];
   longint q_im[VectorsMax][VectorsMax];
 
-  // sorted column indices (order_o), the sorted Ritz values (ritz_o) and the values by column index
+  // sorted column indices (order_o), the sorted Ritz values (ritz_o), and the 30-bit values that the sort
+  // and the rank rule use, sorted and by column index
   int order[VectorsMax];
   logic [RitzW-1:0] ritz[VectorsMax];
-  logic [RitzW-1:0] ritz_by_index[VectorsMax];
+  longint ritz_sorted[VectorsMax];
+  longint ritz_by_index[VectorsMax];
   int zero_count;
   int rank;
 
@@ -21,7 +24,7 @@ class cfi_ecf_ritz_model;
   cfi_ecf_wide_t h_re[VectorsMax][VectorsMax];
   cfi_ecf_wide_t h_im[VectorsMax][VectorsMax];
 
-  // accumulated Q, s1.24, position order
+  // accumulated Q, s1.28, position order
   cfi_ecf_wide_t acc_re[VectorsMax][VectorsMax];
   cfi_ecf_wide_t acc_im[VectorsMax][VectorsMax];
   int index_at[VectorsMax];
@@ -67,7 +70,7 @@ class cfi_ecf_ritz_model;
     return index_at[position] < vectors && !zero[index_at[position]];
   endfunction
 
-  // rotation of one pair: c, sr, si in s1.23
+  // rotation of one pair: c, sr, si in s1.27
   static function void rotation(cfi_ecf_wide_t a, cfi_ecf_wide_t b, cfi_ecf_wide_t hr, cfi_ecf_wide_t hi,
                                 output cfi_ecf_wide_t c, output cfi_ecf_wide_t sr,
                                 output cfi_ecf_wide_t si);
@@ -97,9 +100,9 @@ class cfi_ecf_ritz_model;
     x2 = (cfi_ecf_wide_t'(1) <<< 27) + 2 * cos2;
     cfi_ecf_rsqrt_model::rsqrt(x2, w, ew);
     shift2 = -26 - ew;
-    c = cfi_ecf_round_shift(((cfi_ecf_wide_t'(1) <<< 26) + cos2) * w, 16 + shift2);
-    sr = cfi_ecf_round_shift(gr * w, 16 + shift2);
-    si = cfi_ecf_round_shift(gi * w, 16 + shift2);
+    c = cfi_ecf_round_shift(((cfi_ecf_wide_t'(1) <<< 26) + cos2) * w, 12 + shift2);
+    sr = cfi_ecf_round_shift(gr * w, 12 + shift2);
+    si = cfi_ecf_round_shift(gi * w, 12 + shift2);
   endfunction
 
   // h_in_re/h_in_im hold H (upper triangle used) in units of 2^-6 of Cn, trace the normalized trace
@@ -133,7 +136,7 @@ class cfi_ecf_ritz_model;
       h_im[i][j] = keep && i != j ? cfi_ecf_wide_t'(h_in_im[i][j]) : 0;
     end
     foreach (acc_re[r, x]) begin
-      acc_re[r][x] = r == x && r < vectors ? cfi_ecf_wide_t'(1) <<< 24 : 0;
+      acc_re[r][x] = r == x && r < vectors ? cfi_ecf_wide_t'(1) <<< 28 : 0;
       acc_im[r][x] = 0;
     end
     foreach (index_at[x]) index_at[x] = x;
@@ -147,7 +150,7 @@ class cfi_ecf_ritz_model;
         p = 2 * i;
         q = p + 1;
         if (!active_at(p) || !active_at(q) || (h_re[p][q] == 0 && h_im[p][q] == 0)) begin
-          c[i] = cfi_ecf_wide_t'(1) <<< 23;
+          c[i] = cfi_ecf_wide_t'(1) <<< 27;
           sr[i] = 0;
           si[i] = 0;
         end else begin
@@ -164,10 +167,10 @@ class cfi_ecf_ritz_model;
           cfi_ecf_wide_t y_im;
           entry(r, 2 * i, x_re, x_im);
           entry(r, 2 * i + 1, y_re, y_im);
-          t_re[r][2*i] = cfi_ecf_sign_extend(cfi_ecf_round_shift(c[i] * x_re - sr[i] * y_re - si[i] * y_im, 23), 32);
-          t_im[r][2*i] = cfi_ecf_sign_extend(cfi_ecf_round_shift(c[i] * x_im - sr[i] * y_im + si[i] * y_re, 23), 32);
-          t_re[r][2*i+1] = cfi_ecf_sign_extend(cfi_ecf_round_shift(sr[i] * x_re - si[i] * x_im + c[i] * y_re, 23), 32);
-          t_im[r][2*i+1] = cfi_ecf_sign_extend(cfi_ecf_round_shift(sr[i] * x_im + si[i] * x_re + c[i] * y_im, 23), 32);
+          t_re[r][2*i] = cfi_ecf_sign_extend(cfi_ecf_round_shift(c[i] * x_re - sr[i] * y_re - si[i] * y_im, 27), 38);
+          t_im[r][2*i] = cfi_ecf_sign_extend(cfi_ecf_round_shift(c[i] * x_im - sr[i] * y_im + si[i] * y_re, 27), 38);
+          t_re[r][2*i+1] = cfi_ecf_sign_extend(cfi_ecf_round_shift(sr[i] * x_re - si[i] * x_im + c[i] * y_re, 27), 38);
+          t_im[r][2*i+1] = cfi_ecf_sign_extend(cfi_ecf_round_shift(sr[i] * x_im + si[i] * x_re + c[i] * y_im, 27), 38);
         end
       end
 
@@ -191,12 +194,12 @@ class cfi_ecf_ritz_model;
           y_re = t_re[q][s];
           y_im = t_im[q][s];
           if (p <= s) begin
-            n_re[p][s] = cfi_ecf_sign_extend(cfi_ecf_round_shift(c[i] * x_re - sr[i] * y_re + si[i] * y_im, 23), 32);
-            n_im[p][s] = cfi_ecf_sign_extend(cfi_ecf_round_shift(c[i] * x_im - sr[i] * y_im - si[i] * y_re, 23), 32);
+            n_re[p][s] = cfi_ecf_sign_extend(cfi_ecf_round_shift(c[i] * x_re - sr[i] * y_re + si[i] * y_im, 27), 38);
+            n_im[p][s] = cfi_ecf_sign_extend(cfi_ecf_round_shift(c[i] * x_im - sr[i] * y_im - si[i] * y_re, 27), 38);
           end
           if (q <= s) begin
-            n_re[q][s] = cfi_ecf_sign_extend(cfi_ecf_round_shift(sr[i] * x_re + si[i] * x_im + c[i] * y_re, 23), 32);
-            n_im[q][s] = cfi_ecf_sign_extend(cfi_ecf_round_shift(sr[i] * x_im - si[i] * x_re + c[i] * y_im, 23), 32);
+            n_re[q][s] = cfi_ecf_sign_extend(cfi_ecf_round_shift(sr[i] * x_re + si[i] * x_im + c[i] * y_re, 27), 38);
+            n_im[q][s] = cfi_ecf_sign_extend(cfi_ecf_round_shift(sr[i] * x_im - si[i] * x_re + c[i] * y_im, 27), 38);
           end
         end
       end
@@ -220,10 +223,10 @@ class cfi_ecf_ritz_model;
           x_im = acc_im[r][2*i];
           y_re = acc_re[r][2*i+1];
           y_im = acc_im[r][2*i+1];
-          acc_re[r][2*i] = cfi_ecf_sign_extend(cfi_ecf_round_shift(c[i] * x_re - sr[i] * y_re - si[i] * y_im, 23), 26);
-          acc_im[r][2*i] = cfi_ecf_sign_extend(cfi_ecf_round_shift(c[i] * x_im - sr[i] * y_im + si[i] * y_re, 23), 26);
-          acc_re[r][2*i+1] = cfi_ecf_sign_extend(cfi_ecf_round_shift(sr[i] * x_re - si[i] * x_im + c[i] * y_re, 23), 26);
-          acc_im[r][2*i+1] = cfi_ecf_sign_extend(cfi_ecf_round_shift(sr[i] * x_im + si[i] * x_re + c[i] * y_im, 23), 26);
+          acc_re[r][2*i] = cfi_ecf_sign_extend(cfi_ecf_round_shift(c[i] * x_re - sr[i] * y_re - si[i] * y_im, 27), 30);
+          acc_im[r][2*i] = cfi_ecf_sign_extend(cfi_ecf_round_shift(c[i] * x_im - sr[i] * y_im + si[i] * y_re, 27), 30);
+          acc_re[r][2*i+1] = cfi_ecf_sign_extend(cfi_ecf_round_shift(sr[i] * x_re - si[i] * x_im + c[i] * y_re, 27), 30);
+          acc_im[r][2*i+1] = cfi_ecf_sign_extend(cfi_ecf_round_shift(sr[i] * x_im + si[i] * x_re + c[i] * y_im, 27), 30);
         end
       end
 
@@ -265,8 +268,8 @@ class cfi_ecf_ritz_model;
       if (j < vectors && zero[j]) zero_count++;
       value = cfi_ecf_round_shift(h_re[j][j], 6);
       if (value < 0) value = 0;
-      if (value > (1 << RitzW) - 1) value = (1 << RitzW) - 1;
-      ritz_by_index[j] = active[j] ? RitzW'(value) : '0;
+      if (value > (cfi_ecf_wide_t'(1) <<< RitzValueW) - 1) value = (cfi_ecf_wide_t'(1) <<< RitzValueW) - 1;
+      ritz_by_index[j] = active[j] ? longint'(value) : 0;
       key_active[j] = active[j];
     end
     for (int p = 0; p < VectorsMax; p++) order[p] = p;
@@ -284,12 +287,23 @@ class cfi_ecf_ritz_model;
         order[s] = upper;
       end
     end
-    foreach (ritz[p]) ritz[p] = ritz_by_index[order[p]];
-    rank = pick_rank(cfg, vectors, ritz, order, active, trace);
+    foreach (ritz[p]) begin
+      ritz_sorted[p] = ritz_by_index[order[p]];
+      ritz[p] = register_value(ritz_sorted[p]);
+    end
+    rank = pick_rank(cfg, vectors, ritz_sorted, order, active, trace);
   endfunction
 
-  // rank rule on the sorted values; active by column index
-  static function int pick_rank(cfi_ecf_cfg_t cfg, int vectors, logic [RitzW-1:0] sorted[VectorsMax],
+  // RITZ of a 30-bit Ritz value, in units of 2^6 of Cn
+  static function logic [RitzW-1:0] register_value(longint value);
+    cfi_ecf_wide_t rounded;
+    rounded = cfi_ecf_round_shift(cfi_ecf_wide_t'(value), 6);
+    if (rounded > (cfi_ecf_wide_t'(1) <<< RitzW) - 1) rounded = (cfi_ecf_wide_t'(1) <<< RitzW) - 1;
+    return RitzW'(rounded);
+  endfunction
+
+  // rank rule on the sorted 30-bit values; active by column index
+  static function int pick_rank(cfi_ecf_cfg_t cfg, int vectors, longint sorted[VectorsMax],
                                 int order[VectorsMax], bit active[VectorsMax], longint trace);
     int count;
     int value;

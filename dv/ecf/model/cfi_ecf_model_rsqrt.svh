@@ -8,7 +8,7 @@ class cfi_ecf_rsqrt_model;
     seed_ready = 1;
   endfunction
 
-  // x^(-1/2) ~ mant * 2^exp for 0 <= x < 2^66, mant in [2^25, 2^26); x = 0 gives 0 and 0
+  // x^(-1/2) ~ mant * 2^exp for 0 <= x < 2^78, mant in [2^25, 2^26); x = 0 gives 0 and 0
   static function void rsqrt(cfi_ecf_wide_t x, output longint mant, output int exp);
     int k;
     int index;

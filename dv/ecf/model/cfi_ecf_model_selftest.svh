@@ -32,7 +32,7 @@ class cfi_ecf_model_selftest;
     int exp;
     real error;
     cfi_ecf_wide_t x;
-    for (int k = 0; k <= 32; k++) begin
+    for (int k = 0; k <= 38; k++) begin
       cfi_ecf_rsqrt_model::rsqrt(cfi_ecf_wide_t'(1) <<< (2 * k), mant, exp);
       check_int($sformatf("rsqrt(4^%0d) mantissa", k), mant, (1 << 26) - 1);
       check_int($sformatf("rsqrt(4^%0d) exponent", k), exp, -26 - k);
@@ -45,9 +45,12 @@ class cfi_ecf_model_selftest;
     cfi_ecf_rsqrt_model::rsqrt((cfi_ecf_wide_t'(1) <<< 66) - 1, mant, exp);
     check_int("rsqrt(2^66 - 1) mantissa", mant, 1 << 25);
     check_int("rsqrt(2^66 - 1) exponent", exp, -58);
+    cfi_ecf_rsqrt_model::rsqrt((cfi_ecf_wide_t'(1) <<< 78) - 1, mant, exp);
+    check_int("rsqrt(2^78 - 1) mantissa", mant, 1 << 25);
+    check_int("rsqrt(2^78 - 1) exponent", exp, -64);
 
     // the stated bound, on a sweep of lengths
-    for (int length = 1; length <= 66; length++) begin
+    for (int length = 1; length <= 78; length++) begin
       for (int step = 0; step < 8; step++) begin
         x = (cfi_ecf_wide_t'(1) <<< (length - 1)) + (cfi_ecf_wide_t'(step * 7919 + 1) <<< (length > 16 ? length - 16 : 0));
         if (cfi_ecf_bit_length(x) != length) x = cfi_ecf_wide_t'(1) <<< (length - 1);
@@ -82,8 +85,9 @@ class cfi_ecf_model_selftest;
     check_int("full gain clip", clipped, 1);
   endfunction
 
-  // Rayleigh-Ritz step on a 2 x 2 matrix: a = b = 2^26, h = 2^24 give c = sigma = 5931642, one rotation, and
-  // identity rotations after it
+  // Rayleigh-Ritz step on a 2 x 2 matrix: a = b = 2^26, h = 2^24 give c = 94906266 and sigma = 94906265 in
+  // s1.27, one rotation, and identity rotations after it. The rotated diagonal is exact, and the rounding of
+  // Q to s1.26 takes the half-way -47453132.5 up.
 
   static function void jacobi_case();
     cfi_ecf_ritz_model ritz;
@@ -103,47 +107,50 @@ class cfi_ecf_model_selftest;
     h_re[1][1] = 1 << 26;
     h_re[0][1] = 1 << 24;
     cfi_ecf_ritz_model::rotation(1 << 26, 1 << 26, 1 << 24, 0, c, sr, si);
-    check_int("2x2 c", c, 5931642);
-    check_int("2x2 sigma re", sr, 5931642);
+    check_int("2x2 c", c, 94906266);
+    check_int("2x2 sigma re", sr, 94906265);
     check_int("2x2 sigma im", si, 0);
     cfg = CfgReset;
     cfg.vectors = 2;
     cfg.rank = 0;
     cfg.rank_max = 0;
     ritz = new();
-    ritz.step(cfg, 2, h_re, h_im, zero, 1 << 22);
-    check_int("2x2 H[0][0]", ritz.h_re[0][0], 50331655);
-    check_int("2x2 H[1][1]", ritz.h_re[1][1], 83886091);
+    ritz.step(cfg, 2, h_re, h_im, zero, 1 << 28);
+    check_int("2x2 H[0][0]", ritz.h_re[0][0], 50331648);
+    check_int("2x2 H[1][1]", ritz.h_re[1][1], 83886080);
     check_int("2x2 H[0][1]", ritz.h_re[0][1], 0);
     check_int("2x2 order 0", ritz.order[0], 1);
     check_int("2x2 order 1", ritz.order[1], 0);
     check_int("2x2 order 2", ritz.order[2], 2);
-    check_int("2x2 ritz 0", ritz.ritz[0], 1310720);
-    check_int("2x2 ritz 1", ritz.ritz[1], 786432);
-    check_int("2x2 ritz 2", ritz.ritz[2], 0);
-    check_int("2x2 Q[0][0]", ritz.q_re[0][0], 2965821);
-    check_int("2x2 Q[0][1]", ritz.q_re[0][1], 2965821);
-    check_int("2x2 Q[1][0]", ritz.q_re[1][0], -2965821);
-    check_int("2x2 Q[1][1]", ritz.q_re[1][1], 2965821);
+    check_int("2x2 ritz 0", ritz.ritz_sorted[0], 1310720);
+    check_int("2x2 ritz 1", ritz.ritz_sorted[1], 786432);
+    check_int("2x2 RITZ 0", ritz.ritz[0], 20480);
+    check_int("2x2 RITZ 1", ritz.ritz[1], 12288);
+    check_int("2x2 RITZ 2", ritz.ritz[2], 0);
+    check_int("2x2 Q[0][0]", ritz.q_re[0][0], 47453133);
+    check_int("2x2 Q[0][1]", ritz.q_re[0][1], 47453133);
+    check_int("2x2 Q[1][0]", ritz.q_re[1][0], -47453132);
+    check_int("2x2 Q[1][1]", ritz.q_re[1][1], 47453133);
     check_int("2x2 Q[0][0] im", ritz.q_im[0][0], 0);
     check_int("2x2 zero count", ritz.zero_count, 0);
     check_int("2x2 rank", ritz.rank, 0);
 
     // a zeroed column stays a unit column and sorts last
     zero[0] = 1;
-    ritz.step(cfg, 2, h_re, h_im, zero, 1 << 22);
-    check_int("2x2 zeroed Q[0][0]", ritz.q_re[0][0], 1 << 22);
+    ritz.step(cfg, 2, h_re, h_im, zero, 1 << 28);
+    check_int("2x2 zeroed Q[0][0]", ritz.q_re[0][0], 1 << 26);
     check_int("2x2 zeroed Q[1][0]", ritz.q_re[1][0], 0);
     check_int("2x2 zeroed order 0", ritz.order[0], 1);
-    check_int("2x2 zeroed ritz 0", ritz.ritz[0], 1 << 20);
+    check_int("2x2 zeroed ritz 0", ritz.ritz_sorted[0], 1 << 20);
+    check_int("2x2 zeroed RITZ 0", ritz.ritz[0], 1 << 14);
     check_int("2x2 zeroed ritz 1", ritz.ritz[1], 0);
     check_int("2x2 zeroed count", ritz.zero_count, 1);
   endfunction
 
-  // rank rule, adaptive: values against tau * trace_n
+  // rank rule, adaptive: 30-bit values against tau * trace_n, and RITZ rounded and clamped
   static function void rank_cases();
     cfi_ecf_cfg_t cfg;
-    logic [RitzW-1:0] sorted[VectorsMax];
+    longint sorted[VectorsMax];
     int order[VectorsMax];
     bit active[VectorsMax];
     cfg = CfgReset;
@@ -156,17 +163,22 @@ class cfi_ecf_model_selftest;
       order[p] = p;
       active[p] = p < 8;
     end
-    sorted = '{24'd100000, 24'd50000, 24'd16384, 24'd16383, 24'd5, 24'd4, 24'd3, 24'd2};
-    check_int("adaptive rank at the threshold", cfi_ecf_ritz_model::pick_rank(cfg, 8, sorted, order, active, 1 << 22), 3);
+    sorted = '{6400000, 3200000, 1048576, 1048575, 5, 4, 3, 2};
+    check_int("adaptive rank at the threshold", cfi_ecf_ritz_model::pick_rank(cfg, 8, sorted, order, active, 1 << 28), 3);
+    check_int("adaptive rank at the threshold, trace_n + 1", cfi_ecf_ritz_model::pick_rank(cfg, 8, sorted, order, active, (1 << 28) + 1), 2);
     check_int("zero trace rank", cfi_ecf_ritz_model::pick_rank(cfg, 8, sorted, order, active, 0), 0);
     active[1] = 0;
-    check_int("adaptive rank stops at a zeroed column", cfi_ecf_ritz_model::pick_rank(cfg, 8, sorted, order, active, 1 << 22), 1);
+    check_int("adaptive rank stops at a zeroed column", cfi_ecf_ritz_model::pick_rank(cfg, 8, sorted, order, active, 1 << 28), 1);
     cfg.tau = 0;
     active[1] = 1;
-    check_int("adaptive rank clamped to k_max", cfi_ecf_ritz_model::pick_rank(cfg, 8, sorted, order, active, 1 << 22), 6);
+    check_int("adaptive rank clamped to k_max", cfi_ecf_ritz_model::pick_rank(cfg, 8, sorted, order, active, 1 << 28), 6);
     cfg.rank_mode = RankFixed;
     cfg.rank = 4;
-    check_int("fixed rank", cfi_ecf_ritz_model::pick_rank(cfg, 8, sorted, order, active, 1 << 22), 4);
+    check_int("fixed rank", cfi_ecf_ritz_model::pick_rank(cfg, 8, sorted, order, active, 1 << 28), 4);
+    check_int("RITZ rounds down", cfi_ecf_ritz_model::register_value(95), 1);
+    check_int("RITZ rounds half up", cfi_ecf_ritz_model::register_value(96), 2);
+    check_int("RITZ below the clamp", cfi_ecf_ritz_model::register_value((longint'(1) << 30) - 97), (1 << 24) - 2);
+    check_int("RITZ clamped", cfi_ecf_ritz_model::register_value((longint'(1) << 30) - 1), (1 << 24) - 1);
   endfunction
 
   // counters
@@ -601,20 +613,21 @@ class cfi_ecf_model_selftest;
     // v_0 = i^n / sqrt(8) up to a common phase; the other columns are zeroed
     check_int("rank one zeroed columns", solver.status.zero_columns, 3);
     check_int("rank one rank", solver.rank, 2);
-    v0_re = longint'($signed(solver.basis_rows[0][23:0]));
-    v0_im = longint'($signed(solver.basis_rows[0][47:24]));
-    unit = (longint'(1) <<< 44) / 8;
+    v0_re = longint'($signed(solver.basis_rows[0][BasisW-1:0]));
+    v0_im = longint'($signed(solver.basis_rows[0][BasisWordW-1:BasisW]));
+    unit = (longint'(1) <<< (2 * BasisFrac)) / 8;
     for (int n = 0; n < 8; n++) begin
       longint re;
       longint im;
-      re = longint'($signed(solver.basis_rows[n][23:0]));
-      im = longint'($signed(solver.basis_rows[n][47:24]));
-      check_near($sformatf("rank one |v0[%0d]|^2", n), (re * re + im * im) >>> 20, (longint'(1) <<< 24) / 8, 8);
+      re = longint'($signed(solver.basis_rows[n][BasisW-1:0]));
+      im = longint'($signed(solver.basis_rows[n][BasisWordW-1:BasisW]));
+      check_near($sformatf("rank one |v0[%0d]|^2", n), (re * re + im * im) >>> (2 * BasisFrac - 24),
+                 (longint'(1) <<< 24) / 8, 8);
       check_near($sformatf("rank one v0[%0d] conj(v0[0]), real", n), re * v0_re + im * v0_im,
-                 n % 2 == 1 ? 0 : n % 4 == 0 ? unit : -unit, longint'(1) <<< 26);
+                 n % 2 == 1 ? 0 : n % 4 == 0 ? unit : -unit, longint'(1) <<< (2 * BasisFrac - 18));
       check_near($sformatf("rank one v0[%0d] conj(v0[0]), imaginary", n), im * v0_re - re * v0_im,
-                 n % 2 == 0 ? 0 : n % 4 == 1 ? unit : -unit, longint'(1) <<< 26);
-      check_int($sformatf("rank one v1[%0d]", n), solver.basis_rows[n][95:48], 0);
+                 n % 2 == 0 ? 0 : n % 4 == 1 ? unit : -unit, longint'(1) <<< (2 * BasisFrac - 18));
+      check_int($sformatf("rank one v1[%0d]", n), solver.basis_rows[n][BasisWordW+:BasisWordW], 0);
     end
     lambda = real'(8 * energy);
     ritz_value = real'(solver.ritz[0]) * (2.0 ** solver.status.exponent);
@@ -659,7 +672,7 @@ class cfi_ecf_model_selftest;
     end
   endfunction
 
-  // published vectors of noise blocks meet the solver's orthonormality bound, 2^28 on a Gram entry of 2^44
+  // published vectors of noise blocks meet the solver's orthonormality bound, 2^-16 of a unit Gram entry
   static function void gram_case();
     int unsigned state;
     state = 32'h1234_5678;
@@ -724,8 +737,9 @@ class cfi_ecf_model_selftest;
           end
           if (p < live && q < live) begin
             check_near($sformatf("Gram %0d [%0d][%0d] real", c, p, q), sum_re,
-                       p == q ? longint'(1) <<< 44 : 0, longint'(1) <<< 28);
-            check_near($sformatf("Gram %0d [%0d][%0d] imaginary", c, p, q), sum_im, 0, longint'(1) <<< 28);
+                       p == q ? longint'(1) <<< (2 * BasisFrac) : 0, longint'(1) <<< (2 * BasisFrac - 16));
+            check_near($sformatf("Gram %0d [%0d][%0d] imaginary", c, p, q), sum_im, 0,
+                       longint'(1) <<< (2 * BasisFrac - 16));
           end else begin
             check_int($sformatf("zeroed vector %0d [%0d][%0d]", c, p, q), sum_re | sum_im, 0);
           end

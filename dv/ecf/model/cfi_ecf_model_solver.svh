@@ -1,5 +1,14 @@
 class cfi_ecf_solver_model;
 
+  // Cn carries CnExtra bits below the reported exponent, and the normalized trace lies in [2^28, 2^29]
+  localparam int CnExtra = 6;
+  localparam int TraceLength = 23 + CnExtra;
+  localparam int WorkBits = 27;
+  localparam int CoefW = 32;
+  localparam int FloorBase = 74;
+  localparam int ProductW = 33;
+  localparam int HW = 38;
+
   // results of the last solve
   logic [BasisRowW-1:0] basis_rows[FramesMax];
   int rank;
@@ -7,7 +16,8 @@ class cfi_ecf_solver_model;
   logic [RitzW-1:0] ritz[VectorsMax];
   bit warm_valid;
 
-  // how the last solve started, and its intermediate results for unit benches
+  // how the last solve started, and its intermediate results for unit benches; exponent is the
+  // normalization shift e, which status.exponent reports plus the Cn extension
   bit started_warm;
   int exponent;
   longint trace_n;
@@ -19,7 +29,7 @@ class cfi_ecf_solver_model;
   longint h_re[VectorsMax][VectorsMax];
   longint h_im[VectorsMax][VectorsMax];
 
-  // warm result: the vectors of the last publication, s1.22, its zeroed count and configuration
+  // warm result: the vectors of the last publication, s1.26, its zeroed count and configuration
   bit warm_exists;
   cfi_ecf_wide_t warm_re[FramesMax][VectorsMax];
   cfi_ecf_wide_t warm_im[FramesMax][VectorsMax];
@@ -101,7 +111,7 @@ class cfi_ecf_solver_model;
     end
   endfunction
 
-  // column shift to 21-bit parts; returns g
+  // column shift to parts of magnitude below 2^WorkBits; returns g
   static function int shift_column(int frames, ref cfi_ecf_wide_t a_re[FramesMax],
                                    ref cfi_ecf_wide_t a_im[FramesMax]);
     int length;
@@ -111,7 +121,7 @@ class cfi_ecf_solver_model;
       if (slen(a_re[t]) > length) length = slen(a_re[t]);
       if (slen(a_im[t]) > length) length = slen(a_im[t]);
     end
-    g = length - 21;
+    g = length - WorkBits;
     for (int t = 0; t < frames; t++) begin
       a_re[t] = cfi_ecf_round_shift(a_re[t], g);
       a_im[t] = cfi_ecf_round_shift(a_im[t], g);
@@ -141,7 +151,7 @@ class cfi_ecf_solver_model;
     started_warm = warm;
 
     // normalization
-    exponent = trace > 0 ? cfi_ecf_bit_length(cfi_ecf_wide_t'(trace)) - 23 : 0;
+    exponent = trace > 0 ? cfi_ecf_bit_length(cfi_ecf_wide_t'(trace)) - TraceLength : 0;
     foreach (cn_re[n, m]) begin
       cn_re[n][m] = 0;
       cn_im[n][m] = 0;
@@ -214,22 +224,22 @@ class cfi_ecf_solver_model;
                 sum_re += q_re[t][i] * w_re[t] + q_im[t][i] * w_im[t];
                 sum_im += q_re[t][i] * w_im[t] - q_im[t][i] * w_re[t];
               end
-              r_re[i] = sat(cfi_ecf_round_shift(sum_re, 22), 26);
-              r_im[i] = sat(cfi_ecf_round_shift(sum_im, 22), 26);
+              r_re[i] = sat(cfi_ecf_round_shift(sum_re, BasisFrac), CoefW);
+              r_im[i] = sat(cfi_ecf_round_shift(sum_im, BasisFrac), CoefW);
             end
             foreach (a_re[t]) begin
               a_re[t] = 0;
               a_im[t] = 0;
             end
             for (int t = 0; t < frames; t++) begin
-              a_re[t] = w_re[t] <<< 22;
-              a_im[t] = w_im[t] <<< 22;
+              a_re[t] = w_re[t] <<< BasisFrac;
+              a_im[t] = w_im[t] <<< BasisFrac;
               for (int i = 0; i < j; i++) begin
                 a_re[t] -= q_re[t][i] * r_re[i] - q_im[t][i] * r_im[i];
                 a_im[t] -= q_re[t][i] * r_im[i] + q_im[t][i] * r_re[i];
               end
             end
-            exponent_w += shift_column(frames, a_re, a_im) - 22;
+            exponent_w += shift_column(frames, a_re, a_im) - BasisFrac;
             w_re = a_re;
             w_im = a_im;
           end
@@ -238,7 +248,7 @@ class cfi_ecf_solver_model;
         // norm, floor and scaling
         norm = 0;
         for (int t = 0; t < frames; t++) norm += w_re[t] * w_re[t] + w_im[t] * w_im[t];
-        floor_shift = 54 - 2 * exponent_w;
+        floor_shift = FloorBase - 2 * exponent_w;
         if (floor_shift < 0) floor_shift = 0;
         zeroed = floor_shift >= 100 || norm < (cfi_ecf_wide_t'(1) <<< floor_shift);
         zero[j] = zeroed;
@@ -247,8 +257,8 @@ class cfi_ecf_solver_model;
           int exp;
           cfi_ecf_rsqrt_model::rsqrt(norm, mant, exp);
           for (int t = 0; t < frames; t++) begin
-            q_re[t][j] = sat(cfi_ecf_round_shift(w_re[t] * mant, -(exp + 22)), 24);
-            q_im[t][j] = sat(cfi_ecf_round_shift(w_im[t] * mant, -(exp + 22)), 24);
+            q_re[t][j] = sat(cfi_ecf_round_shift(w_re[t] * mant, -(exp + BasisFrac)), BasisW);
+            q_im[t][j] = sat(cfi_ecf_round_shift(w_im[t] * mant, -(exp + BasisFrac)), BasisW);
           end
         end
       end
@@ -270,8 +280,8 @@ class cfi_ecf_solver_model;
       end
       product(frames, x_re, x_im, w_re, w_im);
       for (int t = 0; t < FramesMax; t++) begin
-        u_re[t] = sat(cfi_ecf_round_shift(w_re[t], 20), 27);
-        u_im[t] = sat(cfi_ecf_round_shift(w_im[t], 20), 27);
+        u_re[t] = sat(cfi_ecf_round_shift(w_re[t], BasisFrac - 2), ProductW);
+        u_im[t] = sat(cfi_ecf_round_shift(w_im[t], BasisFrac - 2), ProductW);
       end
       for (int i = 0; i <= j; i++) begin
         cfi_ecf_wide_t sum_re;
@@ -282,8 +292,8 @@ class cfi_ecf_solver_model;
           sum_re += v_re[t][i] * u_re[t] + v_im[t][i] * u_im[t];
           sum_im += v_re[t][i] * u_im[t] - v_im[t][i] * u_re[t];
         end
-        h_re[i][j] = longint'(sat(cfi_ecf_round_shift(sum_re, 18), 32));
-        h_im[i][j] = i == j ? 0 : longint'(sat(cfi_ecf_round_shift(sum_im, 18), 32));
+        h_re[i][j] = longint'(sat(cfi_ecf_round_shift(sum_re, BasisFrac - 4), HW));
+        h_im[i][j] = i == j ? 0 : longint'(sat(cfi_ecf_round_shift(sum_im, BasisFrac - 4), HW));
       end
     end
     ritz_step.step(cfg, vectors, h_re, h_im, zero, trace_n);
@@ -306,8 +316,8 @@ class cfi_ecf_solver_model;
           sum_re += v_re[t][i] * ritz_step.q_re[i][column] - v_im[t][i] * ritz_step.q_im[i][column];
           sum_im += v_re[t][i] * ritz_step.q_im[i][column] + v_im[t][i] * ritz_step.q_re[i][column];
         end
-        out_re[t][p] = sat(cfi_ecf_round_shift(sum_re, 22), 24);
-        out_im[t][p] = sat(cfi_ecf_round_shift(sum_im, 22), 24);
+        out_re[t][p] = sat(cfi_ecf_round_shift(sum_re, BasisFrac), BasisW);
+        out_im[t][p] = sat(cfi_ecf_round_shift(sum_im, BasisFrac), BasisW);
       end
     end
 
@@ -321,7 +331,7 @@ class cfi_ecf_solver_model;
     rank = ritz_step.rank;
     status.rank = RankW'(rank);
     status.zero_columns = VectorsW'(zero_count);
-    status.exponent = ExpW'(exponent);
+    status.exponent = ExpW'(trace > 0 ? exponent + CnExtra : 0);
     for (int p = 0; p < VectorsMax; p++) ritz[p] = p < vectors ? ritz_step.ritz[p] : '0;
 
     // every publication becomes the warm result
