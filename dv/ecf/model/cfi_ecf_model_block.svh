@@ -66,7 +66,7 @@ class cfi_ecf_exp_block;
     frames = longint'(cfg.frames);
     vectors = longint'(cfg.vectors);
     iteration = vectors * frames + (vectors * vectors + 113 * vectors - 74) / 2;
-    return complete_cycle + beats_total() + 2 * frames + 26 + longint'(cfg.iters) * iteration +
+    return complete_cycle + beats_total() + 2 * frames + 27 + longint'(cfg.iters) * iteration +
         vectors * frames + vectors * (vectors + 1) / 2 + vectors * vectors + jacobi_time(int'(vectors));
   endfunction
 
