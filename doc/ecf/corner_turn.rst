@@ -196,14 +196,20 @@ meets.
        read in release order and each once, the queues never overflow, every write falls inside the bank, and
        the invariants that close the induction (credits, readable banks, queue count, bank order)
    * - data
-     - bounded model check, depth 22
-     - Every sample of the k-th block read carries tag k, so no block is read out of order, twice or from a
-       dropped block's data, and no block is read before it was released
+     - bounded model check, depth 24
+     - Every sample of the k-th block read carries the tag of the k-th block released, so no block is read out
+       of order or twice, no data of a dropped or earlier block reaches the output, and no block is read before
+       it was released
+   * - reach
+     - cover, depth 24
+     - The last beat of the second block leaves by step 19 and that of the third block by step 23, so the
+       data task sees three blocks written and read back to back with both handovers
 
-Every sample is written with the index that its block will have among the well-formed blocks, so the data task
-checks the order of blocks and not the order of samples within a block. The data task is bounded, so it covers
-every input sequence of 22 cycles from reset. That is enough for three blocks of four samples to be written and
-read back to back with both handovers, or for fewer blocks mixed with drops and stray beats. An unbounded proof
-of the data task by PDR did not converge within 25 minutes and is not run. Every property of the prove task is
-also a concurrent assertion of the RTL with the same meaning, run in every simulation, and the testbench
-scoreboard checks the data itself.
+Every sample is written with the index of its block among all block starts (a tag counted modulo 16), and the
+harness keeps the tags of the released blocks in release order. The data task therefore checks the order of
+blocks and not the order of samples within a block. A mutant that skips the write of a cut-short block start, so
+that a dropped block's first sample stays in the bank, fails the data task at step 13. The data task is bounded, so it covers
+every input sequence of 24 cycles from reset, which the reach task shows to be enough for three blocks of four
+samples, or for fewer blocks mixed with drops and stray beats. An unbounded proof of the data task by PDR did not
+converge within 25 minutes and is not run. Every property of the prove task is also a concurrent assertion of
+the RTL with the same meaning, run in every simulation, and the testbench scoreboard checks the data itself.

@@ -37,8 +37,17 @@ module cfi_ecf_ct_formal
   logic m_valid;
   cfi_ecf_beat_t m_beat;
 
-  logic [TagW-1:0] released_q;
+  localparam int unsigned ReleasedDepth = 4;
+
+  logic block_start_in;
+  logic [TagW-1:0] starts_q;
   logic [TagW-1:0] read_blocks_q;
+  logic [TagW-1:0] released_tag_q[ReleasedDepth];
+  logic [1:0] released_wr_q;
+  logic [1:0] released_rd_q;
+  logic [2:0] released_count_q;
+  logic [TagW-1:0] block_tag_q;
+  logic take_first;
   logic [TagW-1:0] beat_tag;
   logic [TagW-1:0] expected_tag;
 
@@ -77,18 +86,33 @@ module cfi_ecf_ct_formal
     end
   end
 
-  // every sample carries the index that its block has if it completes well-formed
-  assign s_axis_tdata = 32'(released_q + TagW'(write_release));
+  // every sample carries the index of its block among all block starts, dropped blocks included
+  assign block_start_in = s_axis_tvalid_i && s_axis_tready && enable_i
+                          && s_axis_tuser_i[TuserBlockBit];
+  assign s_axis_tdata = 32'(starts_q + TagW'(block_start_in));
+  assign take_first = m_valid && m_ready_i && m_beat.mark.block_first;
 
+  // the tags of released blocks in release order, and the tag of the block being read out
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      released_q <= '0;
+      starts_q <= '0;
       read_blocks_q <= '0;
+      released_wr_q <= '0;
+      released_rd_q <= '0;
+      released_count_q <= '0;
+      block_tag_q <= '0;
     end else begin
-      released_q <= released_q + TagW'(write_release);
-      if (m_valid && m_ready_i && m_beat.mark.block_first) begin
-        read_blocks_q <= read_blocks_q + 1'b1;
+      starts_q <= starts_q + TagW'(block_start_in);
+      if (write_release) begin
+        released_tag_q[released_wr_q] <= starts_q;
+        released_wr_q <= released_wr_q + 1'b1;
       end
+      if (take_first) begin
+        read_blocks_q <= read_blocks_q + 1'b1;
+        block_tag_q   <= released_tag_q[released_rd_q];
+        released_rd_q <= released_rd_q + 1'b1;
+      end
+      released_count_q <= released_count_q + 3'(write_release) - 3'(take_first);
     end
   end
 
@@ -144,15 +168,26 @@ module cfi_ecf_ct_formal
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!write || (32'(write_addr) < BankDepth)));
 
 `ifdef CFI_FORMAL_DATA
-  // write ordering seen in the data: every sample of the k-th block read carries tag k
+  // write ordering seen in the data: every sample of a block read carries the tag of the block
+  // released in that place, so no dropped or stale data and no block out of order reaches the output
   assign beat_tag = TagW'(m_beat.iq);
-  assign expected_tag = m_beat.mark.block_first ? read_blocks_q : read_blocks_q - 1'b1;
+  assign expected_tag = m_beat.mark.block_first ? released_tag_q[released_rd_q] : block_tag_q;
 
   FormalBlockData :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!m_valid || (beat_tag == expected_tag)));
   FormalNoBlockUnreleased :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (!m_valid || !m_beat.mark.block_first || (read_blocks_q != released_q)));
+                   (!m_valid || !m_beat.mark.block_first || (released_count_q != '0)));
+  FormalTagRoom :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (released_count_q <= 3'(ReleasedDepth)));
+
+  // the depth of the data task reaches a third block read back to back with the second
+  FormalSecondBlock :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+                  (m_valid && m_ready_i && m_beat.mark.block_last && (read_blocks_q == TagW'(2))));
+  FormalThirdBlock :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+                  (m_valid && m_ready_i && m_beat.mark.block_last && (read_blocks_q == TagW'(3))));
 `else
   assign beat_tag = '0;
   assign expected_tag = '0;

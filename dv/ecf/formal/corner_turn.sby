@@ -1,22 +1,27 @@
 [tasks]
 prove
 data
+reach
 
 [options]
 prove: mode prove
 data: mode bmc
-data: depth 22
+data: depth 24
+reach: mode cover
+reach: depth 24
 
 [engines]
 prove: abc pdr
 data: abc bmc3
+reach: smtbmc yices
 
 [script]
 prove: read_slang --no-implicit-memories -DFORMAL -I . cfi_ecf_pkg.sv cfi_fifo.sv cfi_sram_1p.sv cfi_ecf_ingest.sv cfi_ecf_corner_turn.sv cfi_ecf_ct_formal.sv --top cfi_ecf_ct_formal
 data: read_slang --no-implicit-memories -DFORMAL -DCFI_FORMAL_DATA -I . cfi_ecf_pkg.sv cfi_fifo.sv cfi_sram_1p.sv cfi_ecf_ingest.sv cfi_ecf_corner_turn.sv cfi_ecf_ct_formal.sv --top cfi_ecf_ct_formal
+reach: read_slang --no-implicit-memories -DFORMAL -DCFI_FORMAL_DATA -I . cfi_ecf_pkg.sv cfi_fifo.sv cfi_sram_1p.sv cfi_ecf_ingest.sv cfi_ecf_corner_turn.sv cfi_ecf_ct_formal.sv --top cfi_ecf_ct_formal
 prep -top cfi_ecf_ct_formal
 prove: select -assert-count 23 t:$check r:FLAVOR=assert %i
-data: select -assert-count 25 t:$check r:FLAVOR=assert %i
+data: select -assert-count 26 t:$check r:FLAVOR=assert %i
 
 [files]
 rtl/cfi_assert.svh
