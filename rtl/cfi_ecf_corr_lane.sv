@@ -58,6 +58,7 @@ module cfi_ecf_corr_lane
   logic signed [TermW-1:0] term_im_q;
   cfi_ecf_corr_t acc_q[Columns];
   cfi_ecf_corr_t read_q;
+  cfi_ecf_corr_t read_value;
   logic [OffsetW-1:0] read_offset;
   logic read_below;
   logic sum_below;
@@ -72,14 +73,20 @@ module cfi_ecf_corr_lane
     assign sum_below  = 1'b0;
   end
 
+  // and-or select, so no index passes the end of the row
+  always_comb begin
+    read_value = '0;
+    for (int column = 0; column < Columns; column++) begin
+      if (!read_zero_i && !read_below && (read_offset == OffsetW'(column))) begin
+        read_value = acc_q[column];
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     term_re_q <= TermW'(prod_ii_q) + TermW'(prod_qq_q);
     term_im_q <= TermW'(prod_qi_q) - TermW'(prod_iq_q);
-    if (read_zero_i || read_below) begin
-      read_q <= '0;
-    end else begin
-      read_q <= acc_q[read_offset];
-    end
+    read_q <= read_value;
   end
 
   // accumulate, or hand the finished sum over
