@@ -9,7 +9,7 @@ ECF_F := rtl/ecf.f
 ECF_TOP := cfi_ecf_top
 TEST_LISTS := dv/tests.list:$(RTL_F):$(TOP) dv/ecf/tests.list:$(ECF_F):$(ECF_TOP)
 
-.PHONY: ci lint test elab tables cases precision-study synth synth-cfi synth-ecf pnr atan-bound formal clean mutants
+.PHONY: ci lint test elab tables cases precision-study ecf-cases ecf-precision-study synth synth-cfi synth-ecf pnr atan-bound formal clean mutants
 
 ci: lint elab formal coverage mutants test
 
@@ -54,6 +54,13 @@ cases:
 precision-study:
 	python3 dv/numpy/precision_study.py
 
+# the eigenvector clutter filter's accuracy cases and its bit-exact format study
+ecf-cases:
+	python3 dv/ecf/numpy/ecf_cases.py
+
+ecf-precision-study:
+	python3 dv/ecf/numpy/precision_study.py
+
 # layout of each unit, or of those named by UNITS
 pnr:
 	bash tools/pnr.sh $(UNITS)
@@ -85,6 +92,8 @@ formal:
 	sby -f dv/formal/corner_turn.sby --prefix build/formal/corner_turn
 	sby -f dv/formal/ctrl_counters.sby --prefix build/formal/ctrl_counters
 	sby -f dv/formal/axi_writer.sby --prefix build/formal/axi_writer
+	sby -f dv/ecf/formal/corner_turn.sby --prefix build/formal/ecf_corner_turn
+	sby -f dv/ecf/formal/block_store.sby --prefix build/formal/ecf_block_store
 
 .PHONY: coverage
 coverage:
