@@ -17,6 +17,22 @@ UNITS = {
     "ctrl": (["rtl/cfi_ctrl.sv", "rtl/cfi_ctrl_*.sv"], "top_registers"),
 }
 
+ECF_UNITS = {
+    "ingest": (["rtl/cfi_ecf_ingest.sv"], "ecf_framing_all"),
+    "corner_turn": (["rtl/cfi_ecf_corner_turn.sv"], "ecf_random_1"),
+    "correlator": (["rtl/cfi_ecf_correlator.sv", "rtl/cfi_ecf_corr_*.sv"], "ecf_correlator_unit"),
+    "block_store": (["rtl/cfi_ecf_block_store.sv", "rtl/cfi_ecf_bs_*.sv"], "ecf_random_backpressure"),
+    "solver": (["rtl/cfi_ecf_solver.sv", "rtl/cfi_ecf_sv_[!p]*.sv"], "ecf_solver_unit"),
+    "ritz": (["rtl/cfi_ecf_jacobi.sv", "rtl/cfi_ecf_jac_*.sv", "rtl/cfi_ecf_rank.sv", "rtl/cfi_ecf_rsqrt.sv"],
+             "ecf_jacobi_unit"),
+    "filter": (["rtl/cfi_ecf_filter.sv", "rtl/cfi_ecf_flt_[!c]*.sv"], "ecf_filter_unit_1"),
+    "output": (["rtl/cfi_ecf_output.sv"], "ecf_random_backpressure"),
+    "ctrl": (["rtl/cfi_ecf_ctrl.sv", "rtl/cfi_ecf_ctrl_*.sv"], "ecf_registers"),
+}
+
+# units, table and id prefix of each block
+BLOCKS = {"cfi": (UNITS, "dv/mutants/table.tsv", "m"), "ecf": (ECF_UNITS, "dv/ecf/mutants/table.tsv", "e")}
+
 CONTROL_WORDS = re.compile(
     r"valid|ready|state|count|ptr|last|first|enable|pending|owner|bank|full|empty|token|drop|abort|"
     r"commit|release|hold|busy|done|irq|outstanding|flush|credit|readable|issue|pop|push|slot|free|unread|desc")
@@ -82,13 +98,16 @@ def spread(rows, count):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--table", default="dv/mutants/table.tsv")
+    parser.add_argument("--block", default="cfi", choices=sorted(BLOCKS))
+    parser.add_argument("--table", default="")
     parser.add_argument("--count", type=int, default=30)
-    parser.add_argument("--units", default=",".join(UNITS))
+    parser.add_argument("--units", default="")
     parser.add_argument("--seed", default="seiad-cfi")
     args = parser.parse_args()
 
-    table = Path(args.table)
+    units, default_table, prefix = BLOCKS[args.block]
+    table = Path(args.table or default_table)
+    table.parent.mkdir(parents=True, exist_ok=True)
     existing = []
     if table.exists():
         existing = [line.split("\t") for line in table.read_text().splitlines()
@@ -100,8 +119,8 @@ def main():
         return 0
 
     pools = {"control": [], "datapath": []}
-    for unit in args.units.split(","):
-        paths = sorted({str(path) for pattern in UNITS[unit][0] for path in Path(".").glob(pattern)})
+    for unit in (args.units or ",".join(units)).split(","):
+        paths = sorted({str(path) for pattern in units[unit][0] for path in Path(".").glob(pattern)})
         for path in paths:
             for number, old, new, name in candidates(path):
                 if (path, str(number)) in taken:
@@ -121,7 +140,7 @@ def main():
             handle.write("# id\tunit\tfile\tline\tclass\toperator\told\tnew\ttest\n")
         for row in drawn:
             unit = row.split("\t")[0]
-            handle.write(f"m{next_id:02d}\t{row}\t{UNITS[unit][1]}\n")
+            handle.write(f"{prefix}{next_id:02d}\t{row}\t{units[unit][1]}\n")
             next_id += 1
     print(f"added {len(drawn)} rows")
     return 0
