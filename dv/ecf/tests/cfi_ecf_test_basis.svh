@@ -12,6 +12,8 @@ class cfi_ecf_test_basis extends cfi_ecf_test_base;
     cfi_ecf_tb_page_t words;
     logic [31:0] data;
     int refused;
+    int unmapped[$];
+    unmapped = '{'h014, 'h01C, 'h03C, 'h044, 'h05C, 'h090, 'h400, 'h7FC};
     cfg = cfi_ecf_tb_cfg::fixed(8, 256, 4, 4, 2, 0);
 
     // disabled: both pages written in full, then bytes by strobe, every word read back
@@ -29,6 +31,16 @@ class cfi_ecf_test_basis extends cfi_ecf_test_base;
     for (int page = 0; page < Pages; page++)
       for (int j = 0; j < VectorsMax; j++)
         for (int n = 0; n < FramesMax; n++) env.read(cfi_ecf_tb_env::start_addr(page, j, n), data);
+
+    // unmapped addresses: an error response, reads return zero
+    foreach (unmapped[i]) begin
+      bit slverr;
+      env.write(unmapped[i], $urandom, 4'hF, slverr);
+      if (slverr !== 1'b1) error($sformatf("write to unmapped %03h: PSLVERR %b", unmapped[i], slverr));
+      env.apb.access(1'b0, unmapped[i], '0, '0, data, slverr);
+      if (slverr !== 1'b1 || data !== '0)
+        error($sformatf("read of unmapped %03h: PSLVERR %b data %08h", unmapped[i], slverr, data));
+    end
 
     // the active page while enabled
     env.load_basis(0, int'(cfg.frames));

@@ -45,6 +45,15 @@ class cfi_ecf_test_disable extends cfi_ecf_test_base;
     expect_irq(IrqStopped, 1, "disable at a last beat");
     env.write_reg(RegIrqStatus, 32'h3F);
 
+    // in the last frame of a block
+    env.enable();
+    send_blocks(cfg, 1);
+    wait_position(size - int'(cfg.pixels) / 2);
+    env.disable_block();
+    env.wait_drained();
+    expect_counter(RegBlocksDropped, 3, "disable in the last frame");
+    env.write_reg(RegIrqStatus, 32'h3F);
+
     // set again while blocks drain: no stop report
     env.enable();
     send_blocks(cfg, 2);

@@ -30,6 +30,11 @@ class cfi_ecf_test_framing extends cfi_ecf_test_base;
       "cut_short": begin
         send_block(cfg, DataClutter, FaultCutShort, size / 2);
         dropped++;
+
+        // a request pending when the cutting start arrives applies on that edge
+        env.wait_stream_idle();
+        env.commit();
+        env.wait_cycles(3);
         good();
         send_block(cfg, DataClutter, FaultCutShort, size - 1);
         dropped++;
