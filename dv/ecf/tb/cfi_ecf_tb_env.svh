@@ -27,6 +27,8 @@ class cfi_ecf_tb_env;
 
   // port measurements since the last reset
   longint in_stalls;
+  longint stall_now;
+  longint stall_longest;
   longint in_accepted;
   longint out_taken;
   longint complete_cycles[$];
@@ -78,6 +80,8 @@ class cfi_ecf_tb_env;
 
   function void clear_measurements();
     in_stalls = 0;
+    stall_now = 0;
+    stall_longest = 0;
     in_accepted = 0;
     out_taken = 0;
     complete_cycles.delete();
@@ -204,7 +208,11 @@ class cfi_ecf_tb_env;
       end
 
       // flow measurements
-      if (in_vif.tvalid === 1'b1 && in_vif.tready !== 1'b1) in_stalls++;
+      if (in_vif.tvalid === 1'b1 && in_vif.tready !== 1'b1) begin
+        in_stalls++;
+        stall_now++;
+        if (stall_now > stall_longest) stall_longest = stall_now;
+      end else stall_now = 0;
       if (in_vif.tvalid !== 1'b1 && !driver.idle()) gap_run++;
       else if (in_taken) begin
         coverage.sample_flow(gap_run, 0);

@@ -151,6 +151,43 @@ class cfi_ecf_test_commit extends cfi_ecf_test_base;
     expect_rank(int'(cfg_a.rank), "request applied by clearing ENABLE");
   endtask
 
+  // A change of N, P or K behind back-to-back blocks with the output unstalled. The one stall it may cost
+  // is at most P_old·N_old + T(N_old, K_old, I_old) cycles.
+  task reshape(int pair);
+    cfi_ecf_cfg_t first;
+    cfi_ecf_cfg_t second;
+    longint bound;
+    case (pair)
+      0: begin
+        first = cfi_ecf_tb_cfg::fixed(32, 512, 8, 8, 4);
+        second = cfi_ecf_tb_cfg::fixed(16, 512, 6, 4, 2);
+      end
+      1: begin
+        first = cfi_ecf_tb_cfg::fixed(8, 256, 2, 1, 0);
+        second = cfi_ecf_tb_cfg::fixed(32, 512, 8, 8, 5);
+      end
+      default: begin
+        first = cfi_ecf_tb_cfg::fixed(16, 1024, 4, 4, 2);
+        second = cfi_ecf_tb_cfg::fixed(16, 128, 4, 2, 1);
+      end
+    endcase
+    env.sink.ready_percent = 100;
+    env.driver.gap_percent = 0;
+    env.setup(first, 1);
+    send_blocks(first, 2);
+    wait_blocks_complete(1);
+    wait_position(16);
+    env.program_cfg(second);
+    env.commit();
+    send_blocks(second, 2);
+    env.wait_drained();
+    bound = longint'(first.frames) * longint'(first.pixels) + cfi_ecf_tb_timing::solve_of(first);
+    $display("reshape: %s to %s, longest stall %0d cycles, bound %0d", cfi_ecf_cfg_string(first),
+             cfi_ecf_cfg_string(second), env.stall_longest, bound);
+    if (env.stall_longest > bound) error($sformatf("reshape: stall of %0d cycles over %0d", env.stall_longest, bound));
+    if (env.scoreboard.blocks_seen != 4) error($sformatf("reshape: %0d blocks out, 4 expected", env.scoreboard.blocks_seen));
+  endtask
+
   task body();
     string name;
     cfg_a = cfi_ecf_tb_cfg::fixed(8, 128, 4, 2, 1, 0);
@@ -166,6 +203,7 @@ class cfi_ecf_test_commit extends cfi_ecf_test_base;
       "refused": refused();
       "shadow_race": shadow_race();
       "enable_commit": enable_commit();
+      "reshape": reshape(arg("pair", 0));
       default: error($sformatf("commit: no case %s", name));
     endcase
   endtask
