@@ -199,6 +199,10 @@ solver chapter, counted from the edge on which the correlator writes the block's
 publishes the block's basis. The solver works on one block at a time and starts the next on the edge of that
 publication, so it takes one block every T cycles.
 
+``s_axis_tready_o`` is low only in reset and between blocks, while the corner turn still reads the bank that
+the next block would be written into. It then stays low for any beat, stray beats included, until that bank is
+released. Within a block it stays high.
+
 With ``m_axis_tready_i`` held high and a fixed legal configuration with T(N, K, I) ≤ P·N,
 ``s_axis_tready_o`` stays high for any number of back-to-back blocks. For a smaller block the correlator
 waits for the solver before the block's last pixel, and in steady state the input stalls by
@@ -402,6 +406,8 @@ Requests meeting in one cycle
      - The capture counts, so the write is refused
    * - Start-basis write and the release of that page
      - The page is still in use in the access phase, so the write is refused
+   * - Start-basis write in the two cycles after the beat that drops a block holding that page
+     - The page may still be in use, so the write can be refused
    * - Start-basis access and a read of the store by the eigen solver
      - The APB access goes first and the solver's read waits
 
