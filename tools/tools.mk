@@ -5,3 +5,4 @@ SYNTH ?= gatesyn
 RUN_TESTS ?= bash tools/run_tests.sh
 ELAB ?= bash tools/elab.sh
 SYNTH_RUN ?= gatesyn tools/synth.tcl
+SYNTH_UNIT_RUN ?= gatesyn tools/synth_unit.tcl
