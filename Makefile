@@ -9,7 +9,7 @@ ECF_F := rtl/ecf.f
 ECF_TOP := cfi_ecf_top
 TEST_LISTS := dv/tests.list:$(RTL_F):$(TOP) dv/ecf/tests.list:$(ECF_F):$(ECF_TOP)
 
-.PHONY: ci lint test elab tables cases precision-study ecf-cases ecf-precision-study synth synth-cfi synth-ecf pnr atan-bound formal clean mutants
+.PHONY: ci lint test elab tables cases precision-study ecf-cases ecf-precision-study synth synth-cfi synth-ecf synth-ecf-units pnr atan-bound formal clean mutants
 
 ci: lint elab formal coverage mutants test
 
@@ -60,6 +60,23 @@ ecf-cases:
 
 ecf-precision-study:
 	python3 dv/ecf/numpy/precision_study.py
+
+# each unit of the eigenvector clutter filter synthesized alone, with a line of cells, area and slack per unit
+ECF_UNITS := cfi_ecf_ctrl cfi_ecf_ingest cfi_ecf_corner_turn cfi_ecf_correlator cfi_ecf_block_store \
+  cfi_ecf_solver cfi_ecf_filter cfi_ecf_output
+synth-ecf-units:
+	status=0; \
+	for unit in $(or $(UNITS),$(ECF_UNITS)); do \
+	  out=build/synth_ecf/$$unit; mkdir -p $$out; rm -f $$out/*.rpt; \
+	  $(SYNTH_UNIT_RUN) $$out $$unit $$(nproc) $(ECF_F) > $$out/synth.log 2>&1 || status=1; \
+	  cells=$$(awk '/ cells$$/ {print $$1; exit}' $$out/cells.rpt 2>/dev/null); \
+	  area=$$(awk '$$1 == "area" {print $$2}' $$out/area.rpt 2>/dev/null); \
+	  slack=$$(awk '$$1 == "worst" {print $$3}' $$out/timing.rpt 2>/dev/null); \
+	  [ -n "$$cells" ] && [ -n "$$area" ] && [ -n "$$slack" ] || { echo "$$unit: no report"; status=1; continue; }; \
+	  echo "$$unit cells $$cells area $$area worst_slack $$slack"; \
+	  if awk -v slack=$$slack 'BEGIN {exit !(slack < 0)}'; then echo "$$unit misses the clock"; status=1; fi; \
+	done; \
+	exit $$status
 
 # layout of each unit, or of those named by UNITS
 pnr:
