@@ -24,7 +24,7 @@ step. Every finding has a test that covers it, a line of ``dv/ecf/tests.list`` r
      - High
      - After the last iteration H = V^H C V is diagonalized by cyclic Jacobi rotations, V is rotated and
        sorted by Ritz value, and the rank rule works on the sorted values with k at most K - 2.
-     - ``ecf_exact_n32_k8_r8``, ``ecf_exact_n8_k6_r6``
+     - ``ecf_exact_n32_k8``, ``ecf_exact_n8_k6``
    * - The stream ends after a block, or ENABLE is cleared after it. If C passed to the solver only when the
        next block restarts the correlator, that block would never be solved, output or reported done, a late
        next block would add its gap to the latency, and lowering N from 32 to 16 would never restart columns
@@ -32,25 +32,26 @@ step. Every finding has a test that covers it, a line of ``dv/ecf/tests.list`` r
      - High
      - Each column is copied to the solver and cleared as it takes its last product, on sample m of the
        block's own last pixel. The correlator waits there while the solver holds its store.
-     - ``ecf_single_block``, ``ecf_lower_n``, ``ecf_latency_gap``
+     - ``ecf_latency_n32_k8_i8`` and ``ecf_latency_smallest`` (a lone block with nothing after it, output in
+       full with DONE, latency measured), ``ecf_latency_lower_n``
    * - Warm start with N and K unchanged after a reset in mid-traffic or at power-up. The first block would
        start from the previous result in datapath state that is not reset, unknown at gate level and
        seed-dependent from a random start state.
      - High
      - A warm-valid flag, cleared by reset and while ENABLE is 0, set when a basis is published. A warm start
        also needs the previous block to have had the same N, K and start mode.
-     - ``ecf_reset_warm_random_init``
+     - ``ecf_warm_reset_random_init``, ``ecf_warm_reset_random_init_2``
    * - P = 64, N = 8, frame 7 carries 65 beats. The writer has released the bank after beat 512, and beat 513
        would make the block a frame longer than P to be dropped, while the reader already outputs it.
      - Medium
      - A block ends with its P·N-th beat. Later beats up to the next block start are stray, discarded and
        counted, and the block before them is output.
-     - ``ecf_last_frame_long_1``, ``ecf_last_frame_long_many``, ``ecf_middle_frame_long``
+     - ``ecf_framing_long_last_one``, ``ecf_framing_long_last_many``, ``ecf_framing_long_middle``
    * - An all-zero block in adaptive rank with K = 8. The trace is zero, so the floor is zero, a squared norm
        of zero is not below it, the reciprocal square root of zero is taken, and every Ritz value of zero
        passes the rank test, so rank 8 would be reported. The block exponent of C = 0 was undefined.
      - Medium
      - A column is zeroed when its squared norm is at or below the floor, a zero trace forces k = 0, and the
        exponent of C = 0 is defined as 0.
-     - ``ecf_zero_block_fixed``, ``ecf_zero_block_adaptive``, ``ecf_one_sample_fixed``,
-       ``ecf_one_sample_adaptive``
+     - ``ecf_zero``, ``ecf_zero_n32`` (an all-zero block and a block with one nonzero sample, each in fixed
+       and adaptive rank)
