@@ -1,16 +1,14 @@
-// Solve and hold times of the eigen solver chapter, with J(K) of the Rayleigh-Ritz chapter. The chapter
-// counts T to the edge on which the publication is offered, and the interface to the publishing edge, one
-// later.
+// solve and hold times of the eigen solver chapter, with J(K) of the Rayleigh-Ritz chapter
 class cfi_ecf_tb_timing;
 
   localparam int SolveTarget = 8192;
   localparam int LatencyMargin = 64;
 
   static function int jacobi_time(int vectors);
-    if (vectors <= 2) return 184;
-    if (vectors <= 4) return 557;
-    if (vectors <= 6) return 949;
-    return 1330;
+    if (vectors <= 2) return 189;
+    if (vectors <= 4) return 572;
+    if (vectors <= 6) return 974;
+    return 1365;
   endfunction
 
   static function int iteration(int frames, int vectors);
@@ -18,7 +16,7 @@ class cfi_ecf_tb_timing;
   endfunction
 
   static function int solve_time(int frames, int vectors, int iters);
-    return 2 * frames + 26 + iters * iteration(frames, vectors) + vectors * frames + vectors * (vectors + 1) / 2 +
+    return 2 * frames + 27 + iters * iteration(frames, vectors) + vectors * frames + vectors * (vectors + 1) / 2 +
         vectors * vectors + jacobi_time(vectors);
   endfunction
 
@@ -27,7 +25,7 @@ class cfi_ecf_tb_timing;
   endfunction
 
   static function int solve_of(cfi_ecf_cfg_t cfg);
-    return solve_time(int'(cfg.frames), int'(cfg.vectors), int'(cfg.iters)) + 1;
+    return solve_time(int'(cfg.frames), int'(cfg.vectors), int'(cfg.iters));
   endfunction
 
   // steady-state input stall of one block, one solve every T cycles
