@@ -27,7 +27,7 @@ ECF_UNITS = {
              "ecf_jacobi_unit"),
     "filter": (["rtl/cfi_ecf_filter.sv", "rtl/cfi_ecf_flt_[!c]*.sv"], "ecf_filter_unit_1"),
     "output": (["rtl/cfi_ecf_output.sv"], "ecf_random_backpressure"),
-    "ctrl": (["rtl/cfi_ecf_ctrl.sv", "rtl/cfi_ecf_ctrl_*.sv"], "ecf_registers"),
+    "ctrl": (["rtl/cfi_ecf_ctrl.sv", "rtl/cfi_ecf_ctrl_*.sv"], "ecf_random_1"),
 }
 
 # units, table and id prefix of each block
@@ -60,8 +60,15 @@ SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|input|output|parameter|loc
 
 def candidates(path):
     rows = []
+    # simulation-only checks between `ifndef SYNTHESIS and its `endif are no part of the design
+    checks = 0
     for number, text in enumerate(Path(path).read_text().splitlines(), 1):
-        if SKIP.match(text) or "CFI_" in text or not ASSIGN.search(text.split("//")[0]):
+        word = text.strip()
+        if word.startswith("`ifndef SYNTHESIS") or (checks and word.startswith(("`ifdef", "`ifndef"))):
+            checks += 1
+        elif checks and word.startswith("`endif"):
+            checks -= 1
+        if checks or SKIP.match(text) or "CFI_" in text or not ASSIGN.search(text.split("//")[0]):
             continue
         for name, pattern, replacement in OPERATORS:
             body = text.split("//")[0]
