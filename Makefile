@@ -119,6 +119,7 @@ coverage:
 
 mutants:
 	python3 dv/mutants/run.py
+	python3 dv/mutants/run.py --table dv/ecf/mutants/table.tsv --waivers dv/ecf/mutants/waivers.tsv
 
 clean:
 	rm -rf build
