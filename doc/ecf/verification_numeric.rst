@@ -34,28 +34,27 @@ times 2^g, stays at or below 16,384, half of full scale.
 Correlation and the references
 ------------------------------
 
-Both references use the correlation of the pixel ensembles, R[n][m] = sum over p of x_p[n]·conj(x_p[m]),
-whose dominant eigenvectors span the clutter that y = x - V_k V_k^H x removes. R is the conjugate of the
-matrix C that the Interface chapter defines. With complex temporal modes the eigenvectors of C span the
-conjugate subspace, and the filter then leaves the clutter in place (see Known issues).
+Both references use the correlation of the pixel ensembles, C[n][m] = sum over p of x_p[n]·conj(x_p[m]), as
+the Interface chapter defines it. Its dominant eigenvectors span the clutter that y = x - V_k V_k^H x
+removes.
 
 Chain a runs the block's algorithm in double precision:
 
-* R is scaled by 2^-e, with e = len(trace) - 23 as in the Eigen solver chapter, so that its norms and the
-  floor are in the solver's units.
+* C is scaled to Cn = C·2^-e, with e = len(trace) - 29 as in the Eigen solver chapter, so that its norms
+  and the floor are in the solver's units.
 * The start vectors are the s1.14 start values, or in warm mode after the first block, the previous block's
   sorted result with its zeroed vectors replaced by the start vectors of the same index.
-* Each of I iterations forms W = RV and orthonormalizes it column by column with two passes of classical
-  Gram-Schmidt against the earlier columns of the iteration. A column whose squared norm is below 2^10 is
+* Each of I iterations forms W = Cn V and orthonormalizes it column by column with two passes of classical
+  Gram-Schmidt against the earlier columns of the iteration. A column whose squared norm is below 2^22 is
   zeroed for the rest of the block.
-* H = V^H R V of the nonzero columns is diagonalized by numpy.linalg.eigh, V is rotated and sorted by Ritz
+* H = V^H Cn V of the nonzero columns is diagonalized by numpy.linalg.eigh, V is rotated and sorted by Ritz
   value, largest first, with the zeroed columns last.
 * The rank is the fixed k, or the number of leading nonzero columns with λ_j·2^16 ≥ τ·trace, clamped to
   k_min and k_max.
 
-Chain b, the exact filter, takes the k dominant eigenvectors of R from numpy.linalg.eigh, with k of chain a.
+Chain b, the exact filter, takes the k dominant eigenvectors of C from numpy.linalg.eigh, with k of chain a.
 Each chain filters every pixel as y = x - V_k V_k^H x and multiplies by 2^g. For every pixel the case file
-holds the mean of |y|² over the N samples in squared output LSB (in dB) and the lag-one phase
+holds the mean squared magnitude of y over the N samples in squared output LSB (in dB) and the lag-one phase
 atan2(Im R1, Re R1)·2048/π with R1 = sum over n of y[n+1]·conj(y[n]), from chain a, and the power from chain
 b in the exact-filter cases.
 
@@ -67,7 +66,7 @@ data of a case again (at most 20 times) when one of the first two fails:
   block, among those that count at most the clutter rank, and must be at least 1 dB from each.
 * Every squared norm after Gram-Schmidt in chain a is at least a factor of 2 away from the floor.
 * The fixed k and k_min are at most the clutter rank, so the filter never removes noise-subspace vectors,
-  which a C rounded to 25 bits does not determine.
+  which the rounded Cn does not determine.
 
 Cases
 -----
@@ -219,17 +218,58 @@ A pixel is within when its power is within 0.5 dB and its phase within 2 LSB (mo
 exact-filter cases it must also be within 1 dB of chain b. The test prints the share within, the worst errors
 and every pixel that misses with its figures and references, and passes when 99% of the pixels are within
 each bound that applies, every beat check holds, BLOCKS_DONE equals the number of blocks, BLOCKS_DROPPED,
-STRAY_BEATS and SATURATED are zero, and LAST_BLOCK is valid with the last block's rank. The test runs in the
-simulator and in Verilator. Each case is a line of the block's test list.
+STRAY_BEATS and SATURATED are zero, and LAST_BLOCK is valid with the last block's rank. Each case is a test of
+``make test`` with the case's name (``ecf_n8_k2_fixed`` to ``ecf_random3``), seed 1, expected to pass.
+
+Specified formats
+-----------------
+
+The block is specified at the widened formats below, which replaced the formats first specified after the
+precision study showed that those miss the same-algorithm target. The Eigen solver, Rayleigh-Ritz step and
+Projection filter chapters define every step at the specified formats.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - First formats
+     - Specified formats
+   * - Cn, parts
+     - 25-bit signed, trace_n from 2^22 to 2^23
+     - 31-bit signed, trace_n from 2^28 to 2^29
+   * - block exponent e
+     - len(trace) - 23
+     - len(trace) - 29 (reported e_reg = e + 6)
+   * - working column w, magnitude
+     - at most 2^21
+     - at most 2^27
+   * - column floor
+     - S < 2^max(54 - 2G, 0)
+     - S < 2^max(74 - 2G, 0)
+   * - V, q, start and published vectors
+     - s1.22
+     - s1.26
+   * - H, parts
+     - 32-bit signed
+     - 38-bit signed
+   * - c and σ of a rotation
+     - s1.23
+     - s1.27
+   * - Q, accumulated
+     - s1.24
+     - s1.28
+   * - filter coefficient c
+     - sat36(R(P, 6))
+     - sat36(R(P, 10))
 
 Results on the block
 --------------------
 
-The figures below were measured by running ``tb_ecf_accuracy`` in the simulator on each case, seed 1, with the
-default gaps and backpressure, on RTL whose Rayleigh-Ritz unit was complete. Every beat check and counter
-held, except SATURATED where the table says so. The block follows the chapters, so it removes the conjugate
-subspace (see Known issues), and every figure equals the precision study's figure for C as the correlator sums
-it, to the rounding of the stored references.
+The figures below were measured by the 12 accuracy tests of ``make test`` (run alone with the test runner's
+name filter), in the simulator, seed 1, with the default gaps and backpressure, on the RTL at the specified
+formats. Every test passed. Every beat check and counter held, no output sample saturated, and the rank in
+TUSER equals chain a's on every block. Each figure equals the precision study's at the specified formats to
+the rounding of the stored references (0.01 LSB and 0.001 dB).
 
 .. list-table::
    :header-rows: 1
@@ -247,75 +287,75 @@ it, to the rounding of the stored references.
      -
      - pass
    * - ``ecf_n8_k4_fixed``
-     - 0.00%
-     - 40.460
-     - 2047.98
+     - 99.85%
+     - 0.003
+     - 5.03
      -
-     - fail, saturation
+     - pass
    * - ``ecf_n16_k5_adaptive``
-     - 32.84%
-     - 2.919
-     - 2014.39
+     - 99.88%
+     - 0.003
+     - 3.48
      -
-     - fail
+     - pass
    * - ``ecf_n16_k3_adaptive_warm``
-     - 0.00%
-     - 40.308
-     - 2047.95
+     - 99.98%
+     - 0.002
+     - 2.71
      -
-     - fail, saturation
+     - pass
    * - ``ecf_n24_k7_fixed_warm``
-     - 0.00%
-     - 36.159
-     - 2047.65
+     - 99.61%
+     - 0.003
+     - 8.69
      -
-     - fail, saturation
+     - pass
    * - ``ecf_n32_k6_adaptive``
-     - 0.00%
-     - 44.078
-     - 1981.45
+     - 100.00%
+     - 0.006
+     - 1.90
      -
-     - fail, saturation
+     - pass
    * - ``ecf_exact_n32_k8``
-     - 1.42%
-     - 9.905
-     - 576.44
-     - 66.82%
-     - fail
+     - 100.00%
+     - 0.003
+     - 0.48
+     - 100.00% (worst 0.003 dB)
+     - pass
    * - ``ecf_exact_n8_k6``
-     - 5.74%
-     - 4.036
-     - 626.23
-     - 97.17%
-     - fail
+     - 99.98%
+     - 0.005
+     - 2.08
+     - 100.00% (worst 0.005 dB)
+     - pass
    * - ``ecf_random0``
-     - 3.47%
-     - 5.808
-     - 287.77
+     - 100.00%
+     - 0.002
+     - 0.27
      -
-     - fail
+     - pass
    * - ``ecf_random1``
-     - 0.00%
-     - 50.880
-     - 2014.69
+     - 99.72%
+     - 0.030
+     - 21.41
      -
-     - fail, saturation
+     - pass
    * - ``ecf_random2``
-     - 7.69%
-     - 2.428
-     - 294.68
+     - 100.00%
+     - 0.002
+     - 0.56
      -
-     - fail
+     - pass
    * - ``ecf_random3``
-     - 0.00%
-     - 34.803
-     - 2047.86
+     - 99.98%
+     - 0.002
+     - 2.37
      -
-     - fail, saturation
+     - pass
 
-The failing cases are marked as expected failures in the test list until the conjugation is fixed. After that
-fix the precision study predicts the figures of its Specified formats table, which still miss the target on
-three cases.
+The lowest share within is 99.61% (``ecf_n24_k7_fixed_warm``), the worst power error 0.030 dB and the worst
+phase error 21.41 LSB (both ``ecf_random1``). Both exact-filter cases have every pixel within 1 dB of the
+exact filter, with a worst error of 0.005 dB.
 
 Precision study
 ---------------
@@ -324,15 +364,14 @@ Precision study
 start and warm vectors, products, Gram-Schmidt with the column shifts, floor, reciprocal square root by the
 seed table and Newton step, products for H, the Jacobi rounds with their permutation, wraps and roundings, the
 Ritz values, sort and rank, the rotation into sorted order) and the Projection filter chapter and the output
-rounding of the Interface chapter, bit for bit with exact integers. It takes the exact C of each block from
-the integer samples and the conjugate of C as its input, as the references do (see Known issues). It runs
-the 12 cases (50,018 pixels) with the specified formats and with named formats widened, and compares the
-16-bit output of every pixel with the references. A pixel has margin when it is within half of each bound
-(0.25 dB and 1 LSB). The study's figures at the specified formats are what the testbench must measure on an
-RTL that follows the chapters.
+rounding of the Output stage chapter, bit for bit with exact integers. Its default formats are the specified
+ones. It takes the exact C of each block from the integer samples, runs the 12 cases (50,018 pixels) with the
+specified formats and with named variants, and compares the 16-bit output of every pixel with the references.
+A pixel has margin when it is within half of each bound (0.25 dB and 1 LSB). The figures at the specified
+formats are what the accuracy tests must measure on an RTL that follows the chapters.
 
-The figures below come from one run of ``python3 dv/ecf/numpy/precision_study.py`` (about five minutes). It
-exits with an error while the specified formats miss a target.
+``make ecf-precision-study`` runs it (about one minute) and exits with an error when the specified formats
+miss a target on any case. The figures below come from one run, which exited without error.
 
 .. list-table:: Specified formats
    :header-rows: 1
@@ -350,46 +389,46 @@ exits with an error while the specified formats miss a target.
      - 0.00
      -
    * - ``ecf_n8_k4_fixed``
-     - 96.39%
-     - 92.87%
-     - 0.031
-     - 27.14
+     - 99.85%
+     - 99.56%
+     - 0.003
+     - 5.03
      -
    * - ``ecf_n16_k5_adaptive``
-     - 93.48%
-     - 91.58%
-     - 0.107
-     - 91.37
+     - 99.88%
+     - 99.37%
+     - 0.003
+     - 3.47
      -
    * - ``ecf_n16_k3_adaptive_warm``
-     - 99.95%
+     - 99.98%
      - 99.93%
-     - 0.003
-     - 3.06
+     - 0.002
+     - 2.71
      -
    * - ``ecf_n24_k7_fixed_warm``
-     - 87.77%
-     - 84.23%
-     - 0.234
-     - 890.40
+     - 99.61%
+     - 98.88%
+     - 0.003
+     - 8.69
      -
    * - ``ecf_n32_k6_adaptive``
      - 100.00%
-     - 99.90%
-     - 0.010
-     - 1.78
+     - 99.95%
+     - 0.006
+     - 1.90
      -
    * - ``ecf_exact_n32_k8``
      - 100.00%
      - 100.00%
-     - 0.004
-     - 0.47
-     - 100.00% (worst 0.004 dB)
+     - 0.003
+     - 0.48
+     - 100.00% (worst 0.003 dB)
    * - ``ecf_exact_n8_k6``
-     - 100.00%
-     - 99.78%
+     - 99.98%
+     - 99.85%
      - 0.005
-     - 1.88
+     - 2.07
      - 100.00% (worst 0.005 dB)
    * - ``ecf_random0``
      - 100.00%
@@ -398,87 +437,164 @@ exits with an error while the specified formats miss a target.
      - 0.27
      -
    * - ``ecf_random1``
-     - 99.69%
-     - 99.05%
+     - 99.72%
+     - 99.15%
      - 0.030
-     - 26.15
+     - 21.41
      -
    * - ``ecf_random2``
      - 100.00%
      - 100.00%
      - 0.001
-     - 0.62
+     - 0.55
      -
    * - ``ecf_random3``
-     - 99.73%
-     - 99.39%
-     - 0.018
-     - 14.44
+     - 99.98%
+     - 99.98%
+     - 0.002
+     - 2.38
      -
 
-The exact-filter target is met on both cases with a wide margin. The same-algorithm target is missed on three
-cases, and every miss is a phase miss. The missed pixels are those whose filtered output is mostly noise,
-because the blood lay in the clutter band and was removed with it. Their lag-one coherence |R1|/R0 is low
-(median 0.3 among the misses), so 2 LSB of phase (3.1 mrad) needs an output error some 60 to 75 dB below the
-output, while the clutter stands up to 80 dB above that noise. The clutter subspace must then be right to
-about 2^-26, and three formats fall short of it: Cn (25-bit parts with the trace at bit 22), the working
-column w (magnitude 2^21) and the vectors and published basis (s1.22). The rank is the same as chain a's on
-every block, no output saturates, and no power error exceeds 0.24 dB.
+Every share within is at least 99.61%, and the exact-filter target is met on both cases with a wide margin.
+The rank equals chain a's on every block and no output saturates. The misses are phase misses on pixels
+whose filtered output is mostly noise, because the blood lay in the clutter band and was removed with it.
+Their lag-one coherence is low, so 2 LSB of phase needs an output error some 60 to 75 dB below the output,
+while the clutter stands up to 80 dB above that noise. The margin over the target is thin on
+``ecf_n24_k7_fixed_warm``.
 
-.. list-table:: Widened formats, lowest share within over the 12 cases
+The variants change one or more formats of the specified set or of the first formats. The first formats are
+those of the table in Specified formats.
+
+.. list-table:: Lowest share within over the 12 cases
    :header-rows: 1
 
    * - Formats
      - Lowest within
      - Case
    * - specified
-     - 87.77%
-     - ``ecf_n24_k7_fixed_warm``
-   * - Cn 4 bits wider (trace at bit 26)
-     - 96.29%
-     - ``ecf_n24_k7_fixed_warm``
-   * - w of magnitude 2^25
-     - 87.35%
-     - ``ecf_n24_k7_fixed_warm``
-   * - vectors and basis s1.26, Q s1.28, c and σ s1.27
-     - 87.67%
-     - ``ecf_n24_k7_fixed_warm``
-   * - Cn 4 bits wider, w 2^25, vectors s1.26, Q s1.28, c and σ s1.27
-     - 98.29%
-     - ``ecf_n24_k7_fixed_warm``
-   * - Cn 6 bits wider, w 2^27, vectors s1.26, Q s1.28, c and σ s1.27
      - 99.61% (98.88% with margin)
      - ``ecf_n24_k7_fixed_warm``
-   * - Cn 8 bits wider, w 2^29, vectors s1.28, Q s1.30, c and σ s1.29
+   * - specified, four Jacobi sweeps
+     - 99.61%, every figure as with five
+     - ``ecf_n24_k7_fixed_warm``
+   * - Cn 8 bits wider than first, w 2^29, vectors s1.28, Q s1.30, c and σ s1.29
      - 99.72% (99.15% with margin)
      - ``ecf_random1``
-   * - four Jacobi sweeps
-     - 87.77%, every figure as specified
+   * - first
+     - 87.77%
+     - ``ecf_n24_k7_fixed_warm``
+   * - first, C conjugated as first specified
+     - 0.00%
+     - six cases
+   * - first, Cn 4 bits wider (trace_n at bit 26)
+     - 96.29%
+     - ``ecf_n24_k7_fixed_warm``
+   * - first, w of magnitude 2^25
+     - 87.35%
+     - ``ecf_n24_k7_fixed_warm``
+   * - first, vectors s1.26, Q s1.28, c and σ s1.27
+     - 87.67%
+     - ``ecf_n24_k7_fixed_warm``
+   * - first, Cn 4 bits wider, w 2^25, vectors s1.26, Q s1.28, c and σ s1.27
+     - 98.29%
+     - ``ecf_n24_k7_fixed_warm``
+   * - first, four Jacobi sweeps
+     - 87.77%, every figure as with five
      - ``ecf_n24_k7_fixed_warm``
 
-No single format meets the target alone. The smallest set tried that meets it widens Cn by 6 bits, w by
-6 bits and the vectors by 4 bits together, and its margin is thin. With every format wide the share within
-settles at 99.72% on ``ecf_random1``, where the output rounding of a small gain (g = 2) and the lowest
-coherences set the limit. Four sweeps give the same results as five on these cases.
+.. list-table:: First formats
+   :header-rows: 1
 
-Known issues
+   * - Case
+     - Within
+     - Worst power error (dB)
+     - Worst phase error (LSB)
+   * - ``ecf_n8_k2_fixed``
+     - 100.00%
+     - 0.000
+     - 0.00
+   * - ``ecf_n8_k4_fixed``
+     - 96.39%
+     - 0.031
+     - 27.14
+   * - ``ecf_n16_k5_adaptive``
+     - 93.48%
+     - 0.107
+     - 91.37
+   * - ``ecf_n16_k3_adaptive_warm``
+     - 99.95%
+     - 0.003
+     - 3.06
+   * - ``ecf_n24_k7_fixed_warm``
+     - 87.77%
+     - 0.234
+     - 890.40
+   * - ``ecf_n32_k6_adaptive``
+     - 100.00%
+     - 0.010
+     - 1.78
+   * - ``ecf_exact_n32_k8``
+     - 100.00%
+     - 0.004
+     - 0.47
+   * - ``ecf_exact_n8_k6``
+     - 100.00%
+     - 0.005
+     - 1.88
+   * - ``ecf_random0``
+     - 100.00%
+     - 0.002
+     - 0.27
+   * - ``ecf_random1``
+     - 99.69%
+     - 0.030
+     - 26.15
+   * - ``ecf_random2``
+     - 100.00%
+     - 0.001
+     - 0.62
+   * - ``ecf_random3``
+     - 99.73%
+     - 0.018
+     - 14.44
+
+No single format of the first set meets the target when widened alone, and the smallest set tried that meets
+it is the specified one. With every format 2 bits wider still, the share within settles at 99.72% on
+``ecf_random1``, where the output rounding of a small gain (g = 2) and the lowest coherences set the limit.
+Four Jacobi sweeps give the same results as five on these cases.
+
+Findings
+--------
+
+Two faults of the first specification were found with these cases:
+
+* The correlation was first specified as the sum of conj(x_p[n])·x_p[m], whose dominant eigenvectors are the
+  conjugates of the clutter modes, while the filter projects with v^H x. The filter then left complex clutter
+  in place, and eleven of the 12 cases failed on the block with 0% to 33% of pixels within. C is now the sum
+  of x_p[n]·conj(x_p[m]) in the Interface chapter and in the RTL, as the variant "C conjugated as first
+  specified" shows.
+* The first formats missed the same-algorithm target on ``ecf_n8_k4_fixed``, ``ecf_n16_k5_adaptive`` and
+  ``ecf_n24_k7_fixed_warm`` (lowest 87.77%), because the clutter subspace must be right to about 2^-26 for
+  the noise-dominated pixels. Cn, the working column and the vectors were widened together to the specified
+  formats, which give 99.61%.
+
+What was run
 ------------
 
-* The filter removes the conjugate of the clutter subspace. The Interface chapter defines C[n][m] as the sum
-  of conj(x_p[n])·x_p[m], whose dominant eigenvectors are the conjugates of the clutter modes, and the filter
-  projects with v^H x. Polynomial modes are real and hide it only while the clutter rank is at most k. With
-  C as the correlator sums it the study gives 0% to 33% of pixels within on the cases with complex modes and
-  on the exact-filter cases (1.42% and 5.74% within, 66.82% and 97.17% within 1 dB of the exact filter).
-  Accumulating x_p[n]·conj(x_p[m]) in the correlator, or negating the imaginary part of C in the solver, keeps
-  the filter, the basis and warm start as they are, and the references assume that fix.
-* The specified formats miss the same-algorithm target on ``ecf_n8_k4_fixed``, ``ecf_n16_k5_adaptive`` and
-  ``ecf_n24_k7_fixed_warm`` (precision study above).
-* Eleven of the twelve accuracy cases fail on the block (Results on the block).
+* The 12 accuracy tests, each once in the simulator with seed 1 and the default gaps and backpressure.
+* The full precision study with its default seed and all variants.
+* The case generator into a scratch folder, whose files were byte-identical to the committed case files.
+
+The accuracy tests were not run with other seeds, other gap and backpressure settings or in Verilator for
+these figures. The study and the references cover only the 12 cases, drawn from one seed. The study checks the
+chapters' arithmetic against the targets and is not compared bit for bit with the RTL here. The bit-exact
+comparisons are made by the unit testbenches of the solver and the Rayleigh-Ritz unit, whose vectors come from
+the study's functions.
 
 Regenerating the cases
 ----------------------
 
-``python3 dv/ecf/numpy/ecf_cases.py`` rewrites every case file from the default seed and prints, for each case,
-its configuration, the ranks of chain a, how many draws it took, the agreement of chain a with the exact
-filter and the smallest threshold and floor margins. It needs NumPy only and takes a few seconds. A new seed
-or case list changes every file, and the results above must then be measured again.
+``make ecf-cases`` (``python3 dv/ecf/numpy/ecf_cases.py``) rewrites every case file from the default seed and
+prints, for each case, its configuration, the ranks of chain a, how many draws it took, the agreement of chain
+a with the exact filter and the smallest threshold and floor margins. It needs NumPy only and takes about
+20 seconds. A new seed or case list changes every file, and the results above must then be measured again.

@@ -19,8 +19,8 @@ GAIN_MAX = 15
 
 # the solver normalizes C so that the trace has its leading one at this bit, and zeroes a column whose
 # squared norm after Gram-Schmidt is below 2^FLOOR_BITS in those units
-TRACE_LEAD = 22
-FLOOR_BITS = 10
+TRACE_LEAD = 28
+FLOOR_BITS = 22
 
 # a draw whose adaptive threshold or column floor lies this close to a Ritz value or norm is drawn again
 THRESHOLD_MARGIN_DB = 1.0

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Bit-exact arithmetic of the eigenvector clutter filter against the accuracy targets, and wider formats."""
+"""Bit-exact arithmetic of the eigenvector clutter filter against the accuracy targets, and other formats."""
 
 import argparse
 import math
@@ -9,7 +9,6 @@ import numpy as np
 
 import ecf_cases as cases
 
-VECTOR_FRAC = 22
 VECTORS_MAX = 8
 
 
@@ -175,10 +174,10 @@ def jacobi(h_upper, vectors, zero, trace_n, case, formats):
 
 
 class Formats:
-    """The block's formats, as specified by default, or widened for the study."""
+    """The block's formats, as specified by default, or changed for the study."""
 
-    def __init__(self, label="specified", wide=0, vector_frac=22, rotation_frac=23, q_frac=24, sweeps=5,
-                 conjugate=True, work_bits=21):
+    def __init__(self, label="specified", wide=6, vector_frac=26, rotation_frac=27, q_frac=28, sweeps=5,
+                 conjugate=True, work_bits=27):
         self.label = label
         self.work_bits = work_bits
         self.wide = wide
@@ -187,6 +186,14 @@ class Formats:
         self.q_frac = q_frac
         self.sweeps = sweeps
         self.conjugate = conjugate
+
+
+# the formats first specified, which miss the same-algorithm target
+FIRST = dict(wide=0, work_bits=21, vector_frac=22, q_frac=24, rotation_frac=23)
+
+
+def first(label, **changes):
+    return Formats(label, **dict(FIRST, **changes))
 
 
 def solve(c_re, c_im, trace, start_re, start_im, case, warm, formats):
@@ -277,7 +284,7 @@ def solve(c_re, c_im, trace, start_re, start_im, case, warm, formats):
                 warm=((out_re, out_im), zeroed))
 
 
-def project(i, q, basis, rank, gain, vector_frac=22):
+def project(i, q, basis, rank, gain, vector_frac=26):
     """Filter and output stage: 16-bit I and Q of every pixel, shape (P, N)."""
     vf = vector_frac
     v_re = basis[0][:, :rank].astype(np.int64)
@@ -342,18 +349,20 @@ def run_case(data, formats):
 
 
 VARIANTS = [
-    Formats(),
-    Formats("C as the correlator sums it", conjugate=False),
-    Formats("Cn 4 bits wider", wide=4),
-    Formats("working column 25 bits", work_bits=25),
-    Formats("vectors s1.26, Q s1.28, c and sigma s1.27", vector_frac=26, q_frac=28, rotation_frac=27),
-    Formats("Cn 4 bits wider, working column 25 bits, vectors s1.26, Q s1.28, c and sigma s1.27", wide=4,
-            work_bits=25, vector_frac=26, q_frac=28, rotation_frac=27),
-    Formats("Cn 6 bits wider, working column 27 bits, vectors s1.26, Q s1.28, c and sigma s1.27", wide=6,
-            work_bits=27, vector_frac=26, q_frac=28, rotation_frac=27),
+    Formats("specified: Cn 6 bits wider, working column 27 bits, vectors s1.26, Q s1.28, c and sigma s1.27"),
+    Formats("specified, 4 Jacobi sweeps", sweeps=4),
+    first("first formats: trace_n at bit 22, working column 21 bits, vectors s1.22, Q s1.24, c and sigma "
+          "s1.23"),
+    first("first formats, C conjugated as first specified", conjugate=False),
+    first("first formats, Cn 4 bits wider", wide=4),
+    first("first formats, working column 25 bits", work_bits=25),
+    first("first formats, vectors s1.26, Q s1.28, c and sigma s1.27", vector_frac=26, q_frac=28,
+          rotation_frac=27),
+    first("first formats, Cn 4 bits wider, working column 25 bits, vectors s1.26, Q s1.28, c and sigma s1.27",
+          wide=4, work_bits=25, vector_frac=26, q_frac=28, rotation_frac=27),
+    first("first formats, 4 Jacobi sweeps", sweeps=4),
     Formats("Cn 8 bits wider, working column 29 bits, vectors s1.28, Q s1.30, c and sigma s1.29", wide=8,
             work_bits=29, vector_frac=28, q_frac=30, rotation_frac=29),
-    Formats("4 Jacobi sweeps", sweeps=4),
 ]
 
 
