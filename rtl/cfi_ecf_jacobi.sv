@@ -539,6 +539,9 @@ module cfi_ecf_jacobi
       };
       source_t source;
       logic write;
+      logic signed [HW-1:0] re_q[2];
+      logic signed [HW-1:0] im_q[2];
+      logic conj_q[2];
 
       assign source = Source[pair_last_q];
       assign write  = engine_valid && !engine_block.is_q && h_hit(engine_block, source);
@@ -546,27 +549,33 @@ module cfi_ecf_jacobi
       // the solver loads page 0, and round r reads page r mod 2 and writes the other
       always_ff @(posedge clk_i) begin
         if (h_write_i && !busy_o && h_row_i == VectorIdxW'(i) && h_col_i == VectorIdxW'(j)) begin
-          h_re_q[0][E]   <= h_re_i;
-          h_im_q[0][E]   <= i == j ? '0 : h_im_i;
-          h_conj_q[0][E] <= 1'b0;
+          re_q[0]   <= h_re_i;
+          im_q[0]   <= i == j ? '0 : h_im_i;
+          conj_q[0] <= 1'b0;
         end
         if (start && !(start_active[i] && start_active[j])) begin
-          h_re_q[0][E]   <= '0;
-          h_im_q[0][E]   <= '0;
-          h_conj_q[0][E] <= 1'b0;
+          re_q[0]   <= '0;
+          im_q[0]   <= '0;
+          conj_q[0] <= 1'b0;
         end
         if (start) begin
-          h_re_q[1][E]   <= '0;
-          h_im_q[1][E]   <= '0;
-          h_conj_q[1][E] <= 1'b0;
+          re_q[1]   <= '0;
+          im_q[1]   <= '0;
+          conj_q[1] <= 1'b0;
         end
         for (int unsigned page = 0; page < 2; page++) begin
           if (write && engine_page != page[0]) begin
-            h_re_q[page][E]   <= engine_data[source.u][source.v][HW-1:0];
-            h_im_q[page][E]   <= engine_data[source.u][source.v][2*HW-1:HW];
-            h_conj_q[page][E] <= source.conj;
+            re_q[page]   <= engine_data[source.u][source.v][HW-1:0];
+            im_q[page]   <= engine_data[source.u][source.v][2*HW-1:HW];
+            conj_q[page] <= source.conj;
           end
         end
+      end
+
+      for (genvar page = 0; page < 2; page++) begin : gen_page
+        assign h_re_q[page][E]   = re_q[page];
+        assign h_im_q[page][E]   = im_q[page];
+        assign h_conj_q[page][E] = conj_q[page];
       end
     end
   end
