@@ -140,7 +140,7 @@ def main():
     half = wanted // 2
     drawn += spread(shuf(pools["control"], args.seed), wanted - half)
     drawn += spread(shuf(pools["datapath"], args.seed), half)
-    next_id = len(existing) + 1
+    next_id = max((int(row[0].lstrip("me")) for row in existing), default=0) + 1
     with table.open("a") as handle:
         if not existing:
             handle.write("# deliberate test bugs: each row is one planted fault, applied to a copy only\n")
