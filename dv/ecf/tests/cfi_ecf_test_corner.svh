@@ -85,6 +85,15 @@ class cfi_ecf_test_corner extends cfi_ecf_test_base;
         env.wait_drained();
         expect_counter(RegSaturated, 512, "saturated samples");
       end
+      // the output held while four of the largest blocks arrive, so the block store fills to the last sample
+      "store_full": begin
+        cfg = cfi_ecf_tb_cfg::fixed(32, 512, 2, 1, 0);
+        env.setup(cfg);
+        env.sink.hold = 1;
+        send_blocks(cfg, 4);
+        env.wait_cycles(90000);
+        env.sink.hold = 0;
+      end
       default: error($sformatf("corner: no case %s", name));
     endcase
     env.wait_drained();
