@@ -1,10 +1,22 @@
 # Seiad-CFI
 
-Seiad-CFI is a color-flow Doppler processor for vascular ultrasound. It takes beamformed IQ ensembles of 4 to
-32 firings on an AXI4-Stream port, removes clutter with a polynomial-regression wall filter, estimates
-lag-one Kasai autocorrelation with spatial averaging, and writes one 32-bit velocity, power and variance
-record per gate and beam through an AXI4 write master. It is configured over APB4 and runs one complex sample
-per clock at 360 MHz on ASAP7.
+Seiad-CFI is an IP repository of ultrasound Doppler processing blocks in SystemVerilog for ASAP7 at one
+360 MHz clock. Each block has its own top, ports, registers, register header, specification chapters, tests
+and sign-off, and the blocks share only the library modules in `rtl/` (fifo, skid buffer, RAM wrappers and
+assertion macros).
+
+| block | top | file list | specification | register header |
+| --- | --- | --- | --- | --- |
+| Color-flow processor, release 1.0 | `cfi_top` | `rtl/cfi.f` | `doc/*.rst` | `sw/cfi_regs.h` |
+| Eigenvector clutter filter | `cfi_ecf_top` | `rtl/ecf.f` | `doc/ecf/*.rst` | `sw/cfi_ecf_regs.h` |
+
+# Color-flow processor
+
+The color-flow processor is a color-flow Doppler processor for vascular ultrasound. It takes beamformed IQ
+ensembles of 4 to 32 firings on an AXI4-Stream port, removes clutter with a polynomial-regression wall filter,
+estimates lag-one Kasai autocorrelation with spatial averaging, and writes one 32-bit velocity, power and
+variance record per gate and beam through an AXI4 write master. It is configured over APB4 and runs one complex
+sample per clock at 360 MHz on ASAP7.
 
 ```
  s_axis ─> ingest ─> corner turn ─> wall filter ─> autocorrelation ─> spatial averaging ─> estimator
@@ -36,31 +48,6 @@ per clock at 360 MHz on ASAP7.
 The specification is in `doc/`: `interface.rst` (ports, registers, timing of commits and races),
 `architecture.rst` and one chapter per unit, `verification.rst` and `verification_numeric.rst` (test plan),
 `coverage.rst`, `synthesis.rst` and `design_review.rst`. The register header for software is `sw/cfi_regs.h`.
-
-## Building and testing
-
-The test command is `make ci`, which runs `make lint`, `make elab`, `make formal`, `make coverage`,
-`make mutants` and `make test`. `.ci/run` calls it, and it took about ten minutes on 8 cores. `make synth`
-and `make pnr` run outside CI. The layout is made unit by unit, every unit at full size, from one flow
-configuration (`syn/config.mk`) and one SDC (`syn/cfi.sdc`), because the whole block is over 200,000 cells.
-
-| target | what it does |
-| --- | --- |
-| `make lint` | Verilator `-Wall` and slang on the shipped build, waivers in `rtl/lint.vlt` |
-| `make elab` | reads the design with synthesis semantics and refuses latches, loops, undriven and multiply driven nets |
-| `make test` | every test of `dv/tests.list` in the simulator, in parallel |
-| `make formal` | SymbiYosys proofs of the corner turn (bank ownership, write ordering), the AXI writer and the control counters at small sizes |
-| `make coverage` | the same tests in Verilator, line, branch and cover-point coverage of `rtl/` |
-| `make mutants` | the 30 planted faults of `dv/mutants/table.tsv`, each run on a copy against its test |
-| `make synth` | synthesis of the whole block at the slow corner with timing reports in `build/synth/` |
-| `make pnr` | layout of each unit at both corners, then `make netcheck`: routed netlists against the RTL and the block's netlist in the simulator (outside CI) |
-| `make tables` | regenerates the estimator's constant tables |
-| `make cases` | regenerates the clutter cases of `dv/tests/cases` from a fixed seed |
-| `make precision-study` | the bit-exact study of the filter's fraction bits over the full-band clutter cases |
-| `make atan-bound` | checks the arctangent bound over every normalised 16-bit mantissa pair (about five minutes) |
-
-The simulator, synthesis and the other team tools are named only in `tools/`, whose README lists them with
-their versions.
 
 ## Measured results
 
@@ -120,3 +107,124 @@ Its known issues are listed below. None of them is a missing feature, a data cor
   filter passes a dropped-slot token about every four cycles. The specification promises no rate for
   malformed input.
 - The clutter cases are committed as generated files of about 16 MB in `dv/tests/cases`.
+
+# Eigenvector clutter filter
+
+The eigenvector clutter filter removes tissue clutter from plane-wave ultrafast Doppler data. It takes blocks
+of N compounded frames of P pixels on an AXI4-Stream port, sums the block's N x N temporal correlation matrix,
+finds its K dominant eigenvectors by subspace iteration with a Rayleigh-Ritz step, and sends every pixel's
+slow-time ensemble with the first k of them projected out on an AXI4-Stream master. It is configured and
+loaded with its start basis over APB4 and runs one complex sample per clock at 360 MHz on ASAP7.
+
+```
+ s_axis ──> ingest ──> corner turn ──> correlator ──────────> block store ──> filter ──> output ──> m_axis
+             │          (2 x 16K words)     │ C columns          ▲  (32K)       ▲
+             │                              v                    │ publish      │ basis pages
+             │                        eigen solver ──────────────┴──────────────┘
+             │                        (32 lanes, Gram-Schmidt, Jacobi, rank)
+             │                              ▲ start basis   │ status
+ apb <──> control ──────────────────────────┘               │
+ irq <───────┘ <───────── counters, done ───────────────────┘
+```
+
+## Features
+
+- Blocks of 8 to 32 frames of 64 to 2,048 pixels, up to 16,384 samples, 2 to 8 iterated vectors (at most
+  N - 2) and 1 to 16 iterations, all set at run time and applied at a block start.
+- Exact correlation sums (44-bit parts, 46-bit trace) handed to the solver column by column during the block's
+  own last pixel, so a block with nothing after it is still solved.
+- Subspace iteration on 32 complex multiply-accumulate lanes with two passes of classical Gram-Schmidt per
+  column, a reciprocal square root by table and Newton step, a floor that zeroes rank-deficient columns, and a
+  Rayleigh-Ritz step by five cyclic Jacobi sweeps on the K x K matrix, with the Ritz vectors sorted by Ritz
+  value. The correlation matrix is block-normalized to 31-bit parts and the basis is published in s1.26.
+- Fixed rank, or adaptive rank on λ_j ≥ τ·trace(C) clamped to k_min..k_max, never above K - 2, and rank 0
+  for an all-zero block.
+- Two start-basis pages loaded by software (readable back), or a warm start from the previous block's result
+  guarded by a warm-valid flag.
+- Projection filter at one sample per cycle, bubble-free across pixels and blocks, output gain of 0 to 15 bits
+  with rounding, saturation and counting.
+- Framing checks with drop counting and resynchronization, stray-beat counting, shadowed configuration,
+  done, stop and error interrupts, and the last block's rank and Ritz values in registers.
+
+## Documents
+
+The specification is in `doc/ecf/`: `interface.rst` (ports, registers, framing, commits and races),
+`architecture.rst`, one chapter per unit (`ingest.rst`, `corner_turn.rst`, `correlator.rst`,
+`block_store.rst`, `solver.rst`, `ritz.rst`, `filter.rst`, `output.rst`, `control.rst`), `verification.rst`,
+`verification_numeric.rst`, `synthesis.rst` and `design_review.rst`. The register header for software is
+`sw/cfi_ecf_regs.h`.
+
+## Measured results
+
+| target | requirement | measured | make target |
+| --- | --- | --- | --- |
+| Throughput | a sample every cycle for back-to-back blocks with T(N, K, I) ≤ P·N, output unstalled | 0 stall cycles at N=32 P=512 K=8 I=8, N=8 P=2048, five more fixed and three random configurations. Smaller blocks stall by at most T - P·N a block, as stated | `make test` (`ecf_throughput_*`) |
+| Solve time | T(32, 8, 8) ≤ 8,192 cycles | 7,436 cycles, equal to the formula of the eigen solver chapter, and 349 at N=8 K=2 I=1 | `make test` (`ecf_solver_unit`, `ecf_throughput_*`) |
+| Latency | within S + T + N + 64 cycles of the block's last input beat | 23,888 cycles at N=32 P=512 K=8 I=8 (bound 23,916), 904 at N=8 P=64 K=2 I=1 (bound 933) | `make test` (`ecf_latency_*`) |
+| Accuracy, same algorithm | 99 % of pixels within 0.5 dB and 2 LSB of phase of the double-precision chain | lowest case 99.61 % (`ecf_n24_k7_fixed_warm`), the 11 other cases 99.72 % to 100 %, over 12 cases of at least 4,096 pixels at N = 8 to 32, K = 2 to 8, fixed and adaptive rank, loaded and warm start | `make test` (`ecf_exact_*`, `ecf_n*`, `ecf_random*`), `make ecf-precision-study` |
+| Accuracy, exact filter | 99 % of pixels within 1 dB of numpy.linalg.eigh at the same rank, I = 4 | 100 % in both cases (N=32 K=8 k=6 with rank-8 clutter, N=8 K=6 k=4 with rank-6 clutter), worst 0.005 dB | `make test` (`ecf_exact_*`) |
+| Clock, synthesis | 360 MHz (2,778 ps) at the ASAP7 slow corner | see the synthesis chapter: every unit synthesized alone meets setup | `make synth-ecf-units` |
+| Coverage | 90 % of lines and branches | see `make coverage`; 95.7 % of lines and 94.9 % of branches in the last run before release of this section | `make coverage` |
+| Mutants | every planted fault caught, at most two waived | 29 of 30 killed, 1 waived as equivalent | `make mutants` |
+| Formal | bank ownership, ordering and the block store's nothing-lost property at small sizes | corner turn and ingest: bank ownership and block order unbounded (PDR), sample data order by BMC to 24 cycles. Block store: nothing lost, duplicated or reordered, and nothing released before publication, unbounded (k-induction, depth 4) | `make formal` |
+
+## Known issues
+
+- Timing is signed off per unit only. `make synth-ecf` (the whole block at once) had not finished after 50
+  minutes in technology mapping, so `make synth-ecf-units` synthesizes each unit alone and the paths between
+  units are checked only by each unit's port budgets. No layout (`make pnr`), equivalence check or gate-level
+  run has been made for this block yet.
+- The accuracy target is met with a thin margin. The lowest case has 99.61 % of its pixels within bounds and
+  98.88 % within half of them, and the misses are pixels whose output is mostly noise because the blood was
+  removed with the clutter.
+- Five fixed Jacobi sweeps leave about 1 % of random 8 x 8 matrices above the rounding-level diagonal bound
+  (one such matrix is a case of the Rayleigh-Ritz bench), so the Rayleigh-Ritz chapter states a looser bound
+  that holds on every matrix the bench runs. A sixth sweep would add about 270 cycles to J(8).
+- The solver and Rayleigh-Ritz unit benches are left out of the coverage run, because Verilator spends over
+  half an hour compiling one generated function of each bench. The block's tests reach those units' lines.
+- The testbench accepts counters and status bits within 8 cycles of their port event, and the model leaves a
+  start page's use and the warm-start decision open between the earliest publication of a block's basis and its
+  first output beat, because publication is not seen at the ports. After a dropped block the model leaves the
+  page open for 8 cycles, where the interface chapter names two.
+- Three races are exercised only as far as the ports allow: a counter clear meeting an increment (only under a
+  steady stream of stray beats), a start-basis write on the edge of a page release (not exercised), and a
+  start-basis write on the edge of a block start (it lands on a page that a pending request already holds).
+- The counters never reach 0xFFFFFFFF in simulation and no proof covers this block's counters.
+- The random tests never reset the block and never commit an illegal set, no assertion holds TREADY high
+  within a block, the steady-state stall of small blocks is checked as an upper bound, and T = P·N exactly is
+  not tested.
+- The corner-turn proof runs at frame and block shapes of 2 x 2 to 4 x 3 and bounds the sample data order by
+  BMC to 24 cycles. The block-store proof runs at 8 samples with registers started at zero.
+- At an output gain of 0 the testbench's orthogonality check is loose, because the output rounding allows
+  about 0.7·Σ|v| LSB.
+- The lint of synthesis warns about reads that could pass the end of the reciprocal square root's table, the
+  filter's 96-word ensemble buffer and the six-entry corner-turn queue. No legal input reaches those indices.
+- One planted fault (e24, the solver's warm-use reset value) is waived as equivalent.
+- The accuracy cases are committed as generated files of about 4.2 MB in `dv/ecf/tests/cases`.
+
+# Building and testing
+
+The test command is `make ci`, which runs `make lint`, `make elab`, `make formal`, `make coverage`,
+`make mutants` and `make test` over both blocks. `.ci/run` calls it. `make synth`, `make synth-ecf-units` and
+`make pnr` run outside CI. The color-flow block is laid out unit by unit, every unit at full size, from one flow
+configuration (`syn/config.mk`) and one SDC (`syn/cfi.sdc`), because the whole block is over 200,000 cells.
+
+| target | what it does |
+| --- | --- |
+| `make lint` | Verilator `-Wall` and slang on each block's build, waivers in `rtl/lint.vlt` |
+| `make elab` | reads each block with synthesis semantics and refuses latches, loops, undriven and multiply driven nets |
+| `make test` | every test of `dv/tests.list` and `dv/ecf/tests.list` in the simulator, in parallel |
+| `make formal` | SymbiYosys proofs at small sizes: the color-flow corner turn, AXI writer and control counters, the filter's ingest and corner turn and its block store |
+| `make coverage` | the same tests in Verilator, line, branch and cover-point coverage of each block's `rtl/` files |
+| `make mutants` | the 30 planted faults of `dv/mutants/table.tsv` and the 30 of `dv/ecf/mutants/table.tsv`, each run on a copy against its test |
+| `make synth` | synthesis of both blocks at the slow corner, reports in `build/synth/` and `build/synth_ecf/` |
+| `make synth-ecf-units` | each unit of the eigenvector clutter filter synthesized alone, a line of cells, area and slack per unit |
+| `make pnr` | layout of each color-flow unit at both corners, then `make netcheck`: routed netlists against the RTL and the block's netlist in the simulator |
+| `make tables` | regenerates the estimator's constant tables and the reciprocal square root's seed table |
+| `make cases` | regenerates the clutter cases of `dv/tests/cases` from a fixed seed |
+| `make precision-study` | the bit-exact study of the wall filter's fraction bits over the full-band clutter cases |
+| `make ecf-cases` | regenerates the eigenvector clutter filter's accuracy cases from a fixed seed |
+| `make ecf-precision-study` | the bit-exact study of the eigenvector clutter filter's formats over its accuracy cases |
+| `make atan-bound` | checks the arctangent bound over every normalised 16-bit mantissa pair (about five minutes) |
+
+The simulator, synthesis and the other team tools are named only in `tools/`, whose README lists them with their versions.
