@@ -164,7 +164,7 @@ The specification is in `doc/ecf/`: `interface.rst` (ports, registers, framing, 
 | Accuracy, same algorithm | 99 % of pixels within 0.5 dB and 2 LSB of phase of the double-precision chain | lowest case 99.61 % (`ecf_n24_k7_fixed_warm`), the 11 other cases 99.72 % to 100 %, over 12 cases of at least 4,096 pixels at N = 8 to 32, K = 2 to 8, fixed and adaptive rank, loaded and warm start | `make test` (`ecf_exact_*`, `ecf_n*`, `ecf_random*`), `make ecf-precision-study` |
 | Accuracy, exact filter | 99 % of pixels within 1 dB of numpy.linalg.eigh at the same rank, I = 4 | 100 % in both cases (N=32 K=8 k=6 with rank-8 clutter, N=8 K=6 k=4 with rank-6 clutter), worst 0.005 dB | `make test` (`ecf_exact_*`) |
 | Clock, synthesis | 360 MHz (2,778 ps) at the ASAP7 slow corner | every unit synthesized alone meets setup, worst slack +25 ps (filter) and +1,229 ps or more elsewhere. 1,807,934 cells, 362,268 µm² in all with 32 fakeram7_2048x39 and 16 fakeregfile_64x64. Per-unit figures in the synthesis chapter | `make synth-ecf-units` |
-| Coverage | 90 % of lines and branches | see `make coverage`; 95.7 % of lines and 94.9 % of branches in the last run before release of this section | `make coverage` |
+| Coverage | 90 % of lines and branches | 95.7 % of 2,028 lines and 94.9 % of 809 branches after the listed exclusions (96.0 % and 95.0 % before), every cover point of the test plan hit | `make coverage` |
 | Mutants | every planted fault caught, at most two waived | 29 of 30 killed, 1 waived as equivalent | `make mutants` |
 | Formal | bank ownership, ordering and the block store's nothing-lost property at small sizes | corner turn and ingest: bank ownership and block order unbounded (PDR), sample data order by BMC to 24 cycles. Block store: nothing lost, duplicated or reordered, and nothing released before publication, unbounded (k-induction, depth 4) | `make formal` |
 
