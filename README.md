@@ -205,7 +205,9 @@ The specification is in `doc/ecf/`: `interface.rst` (ports, registers, framing, 
 # Building and testing
 
 The test command is `make ci`, which runs `make lint`, `make elab`, `make formal`, `make coverage`,
-`make mutants` and `make test` over both blocks. `.ci/run` calls it. `make synth`, `make synth-ecf-units` and
+`make mutants` and `make test` over both blocks. `.ci/run` calls it, and it took about 35 minutes on 8 cores,
+past the half hour aimed at; the new block's Verilator builds and its corner-turn proof take most of the time
+it added. `make synth`, `make synth-ecf-units` and
 `make pnr` run outside CI. The color-flow block is laid out unit by unit, every unit at full size, from one flow
 configuration (`syn/config.mk`) and one SDC (`syn/cfi.sdc`), because the whole block is over 200,000 cells.
 
