@@ -37,6 +37,7 @@ module cfi_ecf_jacobi
   localparam int unsigned RoundW = 6;
   localparam int unsigned BlocksMax = Pairs * (Pairs + 1) / 2 + Pairs * Pairs;
   localparam int unsigned BlockIdxW = $clog2(BlocksMax);
+  localparam int unsigned BlockSlots = 1 << BlockIdxW;
   localparam int unsigned AngleTagW = PairW + 1;
   localparam int unsigned BlockTagW = 2 * PairW + 1;
   localparam int unsigned EngineTagW = BlockTagW + 1;
@@ -61,7 +62,8 @@ module cfi_ecf_jacobi
     logic conj;
   } source_t;
 
-  typedef logic [Pairs-1:0][BlocksMax-1:0][BlockTagW-1:0] block_table_t;
+  // padded to a power of two so that no block index passes its end
+  typedef logic [Pairs-1:0][BlockSlots-1:0][BlockTagW-1:0] block_table_t;
 
   typedef enum logic [1:0] {
     Idle,

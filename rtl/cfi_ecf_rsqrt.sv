@@ -21,6 +21,7 @@ module cfi_ecf_rsqrt
   localparam int unsigned NormW = 32;
   localparam int unsigned NormFrac = 30;
   localparam int unsigned PadW = InW + NormFrac;
+  localparam int unsigned SegmentLowW = 6;
   localparam int unsigned FracW = 16;
   localparam int unsigned FracLsb = 8;
   localparam int unsigned SeedW = RsqrtBaseW;
@@ -55,7 +56,7 @@ module cfi_ecf_rsqrt
 
   logic [HalfW-1:0] half;
   logic [PadW-1:0] padded;
-  logic [7:0] segment;
+  logic [SegmentLowW-1:0] segment_low;
   logic [2*SeedW-1:0] seed_square;
   logic [NormW+SquareW-1:0] norm_square;
   logic [StepProdW-OutShift:0] mant_wide;
@@ -101,13 +102,26 @@ module cfi_ecf_rsqrt
     end
   end
 
-  // table read
-  assign segment = norm_q[2][NormW-1-:8] - 8'd64;
+  // table read, segment M[31:24] - 64 from the two top bits of M
+  assign segment_low = norm_q[2][NormW-3-:SegmentLowW];
 
+  // each read names its top bits as a constant so that no index can pass entry 191, and x = 0 reads segment 0
   always_ff @(posedge clk_i) begin
     if (valid_q[1]) begin
-      base_q <= RsqrtBase[segment];
-      slope_q <= RsqrtSlope[segment];
+      case (norm_q[2][NormW-1-:2])
+        2'b10: begin
+          base_q  <= RsqrtBase[{2'd1, segment_low}];
+          slope_q <= RsqrtSlope[{2'd1, segment_low}];
+        end
+        2'b11: begin
+          base_q  <= RsqrtBase[{2'd2, segment_low}];
+          slope_q <= RsqrtSlope[{2'd2, segment_low}];
+        end
+        default: begin
+          base_q  <= RsqrtBase[{2'd0, segment_low}];
+          slope_q <= RsqrtSlope[{2'd0, segment_low}];
+        end
+      endcase
       frac_q <= norm_q[2][FracLsb+:FracW];
       norm_q[3] <= norm_q[2];
       half_q[2] <= half_q[1];
