@@ -105,22 +105,31 @@ netcheck: equiv gate
 atan-bound:
 	python3 dv/numpy/atan_bound.py
 
-formal:
+# one target a proof, so that make -j runs them side by side
+FORMAL_PROOFS := corner_turn ctrl_counters axi_writer ecf_corner_turn ecf_block_store
+formal: $(addprefix formal-,$(FORMAL_PROOFS))
+
+formal-ecf_%:
 	mkdir -p build/formal
-	sby -f dv/formal/corner_turn.sby --prefix build/formal/corner_turn
-	sby -f dv/formal/ctrl_counters.sby --prefix build/formal/ctrl_counters
-	sby -f dv/formal/axi_writer.sby --prefix build/formal/axi_writer
-	sby -f dv/ecf/formal/corner_turn.sby --prefix build/formal/ecf_corner_turn
-	sby -f dv/ecf/formal/block_store.sby --prefix build/formal/ecf_block_store
+	sby -f dv/ecf/formal/$*.sby --prefix build/formal/ecf_$*
+
+formal-%:
+	mkdir -p build/formal
+	sby -f dv/formal/$*.sby --prefix build/formal/$*
 
 .PHONY: coverage
-coverage:
-	bash dv/coverage/run.sh cfi
-	bash dv/coverage/run.sh ecf
+coverage: coverage-cfi coverage-ecf
 
-mutants:
-	python3 dv/mutants/run.py
-	python3 dv/mutants/run.py --table dv/ecf/mutants/table.tsv --waivers dv/ecf/mutants/waivers.tsv
+coverage-%:
+	bash dv/coverage/run.sh $*
+
+mutants: mutants-cfi mutants-ecf
+
+mutants-cfi:
+	python3 dv/mutants/run.py $(MUTANT_FLAGS)
+
+mutants-ecf:
+	python3 dv/mutants/run.py $(MUTANT_FLAGS) --table dv/ecf/mutants/table.tsv --waivers dv/ecf/mutants/waivers.tsv
 
 clean:
 	rm -rf build
