@@ -15,6 +15,12 @@ netlist=$(realpath "$netlist")
 [ -z "$stages" ] || stages=$(realpath "$stages")
 cd "$(dirname "$0")/.."
 
+# the eigenvector clutter filter's modules are read from its own file list
+list=rtl/cfi.f
+case $unit in
+  cfi_ecf_*) list=rtl/ecf.f ;;
+esac
+
 # the checker refuses paths through links and inputs in its own folder
 mkdir -p "$out/$unit"
 work=$(realpath "$out/$unit")
@@ -42,7 +48,7 @@ done
 # reference from the RTL, macros kept as boxes
 start=$SECONDS
 gatesyn ref --top "$unit" "${ref_libs[@]}" --findings "$work/in/ref.findings" \
-  -o "$work/in/ref.v" -f rtl/cfi.f >"$work/ref.log" 2>&1 \
+  -o "$work/in/ref.v" -f "$list" >"$work/ref.log" 2>&1 \
   || { tail -20 "$work/ref.log"; echo "FAIL $unit: reference not written"; exit 1; }
 
 # physical cells without pins (taps, fillers, decaps) have no logic and no library entry

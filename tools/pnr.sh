@@ -1,11 +1,14 @@
 #!/usr/bin/env bash
-# words: units to lay out (all of the chain if none)
+# words: units to lay out (every unit of both blocks if none); a unit may be any module of either block,
+# such as one lane of the solver, and takes its parameters' defaults
 set -eo pipefail
 
 units=("$@")
 if [ ${#units[@]} -eq 0 ]; then
   units=(cfi_ctrl cfi_ingest cfi_corner_turn cfi_wall_filter cfi_autocorr cfi_spatial_avg cfi_estimator
-    cfi_postproc cfi_axi_writer)
+    cfi_postproc cfi_axi_writer
+    cfi_ecf_output cfi_ecf_ingest cfi_ecf_ctrl cfi_ecf_corner_turn cfi_ecf_block_store cfi_ecf_correlator
+    cfi_ecf_sv_lane cfi_ecf_sv_cstore cfi_ecf_sv_seq cfi_ecf_sv_tree cfi_ecf_rsqrt cfi_ecf_jacobi cfi_ecf_filter)
 fi
 cores=${NUM_CORES:-4}
 root=$(pwd)
@@ -17,11 +20,17 @@ for unit in "${units[@]}"; do
   work=$root/build/pnr/$unit
   results=$work/results/asap7/$unit/base
   echo "== $unit"
+  # the eigenvector clutter filter's modules are read from its own file list
+  list=rtl/cfi.f
+  case $unit in
+    cfi_ecf_*) list=rtl/ecf.f ;;
+  esac
+  start=$SECONDS
 
   # synthesis of the unit alone
   rm -rf "$work/synth" "$work/results" "$work/logs" "$work/reports" "$work/objects"
   mkdir -p "$work"
-  if ! (cd "$sources" && gatesyn "$root/tools/synth_unit.tcl" "$work/synth" "$unit" "$cores") > "$work/synth.log" 2>&1; then
+  if ! (cd "$sources" && gatesyn "$root/tools/synth_unit.tcl" "$work/synth" "$unit" "$cores" "$list") > "$work/synth.log" 2>&1; then
     tail -20 "$work/synth.log"
     failed+=("$unit")
     continue
@@ -49,6 +58,7 @@ for unit in "${units[@]}"; do
   if ! python3 syn/pnr_check.py "$work" "$unit"; then
     failed+=("$unit")
   fi
+  echo "$unit: $((SECONDS - start)) s"
 done
 
 if [ ${#failed[@]} -gt 0 ]; then
