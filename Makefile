@@ -79,19 +79,33 @@ synth-ecf-units:
 	done; \
 	exit $$status
 
-# layout of each unit, or of those named by UNITS
+# layout of each unit of both blocks, or of those named by UNITS; pnr-ecf lays out the eigenvector clutter
+# filter's alone. The solver is laid out as its sub-units, which the synthesis chapter lists.
+CFI_PNR_UNITS := cfi_ctrl cfi_ingest cfi_corner_turn cfi_wall_filter cfi_autocorr cfi_spatial_avg cfi_estimator \
+  cfi_postproc cfi_axi_writer
+ECF_PNR_UNITS := cfi_ecf_output cfi_ecf_ingest cfi_ecf_ctrl cfi_ecf_corner_turn cfi_ecf_block_store \
+  cfi_ecf_correlator cfi_ecf_sv_lane cfi_ecf_sv_cstore cfi_ecf_sv_seq cfi_ecf_sv_tree cfi_ecf_rsqrt \
+  cfi_ecf_jacobi cfi_ecf_filter
+
+.PHONY: pnr-ecf
 pnr:
-	bash tools/pnr.sh $(UNITS)
+	bash tools/pnr.sh $(or $(UNITS),$(CFI_PNR_UNITS) $(ECF_PNR_UNITS))
 	$(MAKE) netcheck
 
-# routed netlist of each unit against its RTL, then the block's netlist in the simulator
-NETCHECK_UNITS = $(or $(UNITS),cfi_ctrl cfi_ingest cfi_corner_turn cfi_wall_filter cfi_autocorr \
-  cfi_spatial_avg cfi_estimator cfi_postproc cfi_axi_writer)
+pnr-ecf:
+	bash tools/pnr.sh $(or $(UNITS),$(ECF_PNR_UNITS))
+	$(MAKE) equiv-ecf
 
-.PHONY: equiv gate netcheck
-equiv:
+# routed netlist of each unit against its RTL, then each block's netlist in the simulator
+equiv-cfi: EQUIV_UNITS = $(if $(UNITS),$(filter-out cfi_ecf_%,$(UNITS)),$(CFI_PNR_UNITS))
+equiv-ecf: EQUIV_UNITS = $(if $(UNITS),$(filter cfi_ecf_%,$(UNITS)),$(ECF_PNR_UNITS))
+
+.PHONY: equiv equiv-cfi equiv-ecf gate netcheck
+equiv: equiv-cfi equiv-ecf
+
+equiv-cfi equiv-ecf:
 	status=0; \
-	for unit in $(NETCHECK_UNITS); do \
+	for unit in $(EQUIV_UNITS); do \
 	  bash tools/equiv.sh $$unit build/pnr/$$unit/results/asap7/$$unit/base/6_final.v \
 	    build/pnr/$$unit/synth/stages || status=1; \
 	done; \

@@ -28,7 +28,7 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY_LB_ADDON = 0.10
 
 # bank and line buffer macros of 20 x 167 um
-ifeq ($(DESIGN_NAME),cfi_corner_turn)
+ifneq ($(filter $(DESIGN_NAME),cfi_corner_turn cfi_ecf_corner_turn cfi_ecf_block_store),)
   export CORE_UTILIZATION = 55
 endif
 ifeq ($(DESIGN_NAME),cfi_postproc)
