@@ -1,29 +1,42 @@
 #!/usr/bin/env bash
-# words: optionally a cfi_top netlist, else one is synthesized as make synth does
+# words: the block (cfi or ecf), then optionally its netlist, else one is synthesized as make synth does
 set -uo pipefail
 
 cd "$(dirname "$0")/.."
-out=${GATE_OUT:-build/netcheck/gate}
+block=${1:-cfi}
+netlist=${2:-}
 threads=${GATE_THREADS:-3}
-netlist=${1:-}
+case $block in
+  cfi)
+    out=${GATE_OUT:-build/netcheck/gate}
+    top=cfi_top
+    synth=(gatesyn tools/synth.tcl "$out/synth" "$threads")
+    ;;
+  ecf)
+    out=${GATE_OUT:-build/netcheck/gate_ecf}
+    top=cfi_ecf_top
+    synth=(gatesyn tools/synth_ecf.tcl "$out/synth" "$threads")
+    ;;
+  *)
+    echo "FAIL unknown block $block"
+    exit 1
+    ;;
+esac
 mkdir -p "$out"
 
 if [ -z "$netlist" ]; then
   mkdir -p "$out/synth"
   start=$SECONDS
-  if ! gatesyn tools/synth.tcl "$out/synth" "$threads" >"$out/synth/synth.log" 2>&1; then
+  if ! "${synth[@]}" >"$out/synth/synth.log" 2>&1; then
     tail -20 "$out/synth/synth.log"
     echo "FAIL synthesis"
     exit 1
   fi
   echo "synthesis: $((SECONDS - start))s, $(cat "$out/synth/area.rpt")"
-  netlist=$out/synth/cfi_top.v
+  netlist=$out/synth/$top.v
 fi
 [ -f "$netlist" ] || { echo "FAIL no netlist $netlist"; exit 1; }
-
-# the shell in dv/gate stands for cfi_top and instantiates the netlist under another name
-grep -q '^module cfi_top *(' "$netlist" || { echo "FAIL no module cfi_top in $netlist"; exit 1; }
-sed 's/^module cfi_top *(/module cfi_top_netlist(/' "$netlist" >"$out/cfi_top_netlist.v"
+grep -q "^module $top *(" "$netlist" || { echo "FAIL no module $top in $netlist"; exit 1; }
 
 cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
 {
@@ -31,9 +44,17 @@ cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
   echo "$cells/empty.v"
   grep -v '^\s*#' dv/macros.f | grep -v '^\s*$'
   echo "+incdir+rtl"
-  echo "rtl/cfi_pkg.sv"
-  echo "$out/cfi_top_netlist.v"
-  echo "dv/gate/cfi_top_shell.sv"
+  if [ "$block" = cfi ]; then
+    # the shell in dv/gate stands for cfi_top and instantiates the netlist under another name
+    sed 's/^module cfi_top *(/module cfi_top_netlist(/' "$netlist" >"$out/cfi_top_netlist.v"
+    echo "rtl/cfi_pkg.sv"
+    echo "$out/cfi_top_netlist.v"
+    echo "dv/gate/cfi_top_shell.sv"
+  else
+    # the block has no parameters, so the testbench takes the netlist as it is
+    echo "rtl/cfi_ecf_pkg.sv"
+    echo "$netlist"
+  fi
 } >"$out/gate.f"
 
 # a pass is exit status 0 with TEST PASSED and no TEST FAILED in the log
@@ -44,20 +65,29 @@ run() {
   timeout "${GATE_TIMEOUT:-3600}" poppy sim --timescale 1ns/1ps -nospecify -f "$out/gate.f" "$@" \
     >"$log" 2>&1 || rc=$?
   if [ $rc -eq 0 ] && grep -q '^TEST PASSED' "$log" && ! grep -q '^TEST FAILED' "$log"; then
-    printf 'PASS %-12s %5ds\n' "$name" $((SECONDS - start))
+    printf 'PASS %-16s %5ds\n' "$name" $((SECONDS - start))
     return 0
   fi
   grep -m 10 -E 'TEST FAILED|Error|error' "$log"
-  printf 'FAIL %-12s %5ds rc=%d, see %s\n' "$name" $((SECONDS - start)) $rc "$log"
+  printf 'FAIL %-16s %5ds rc=%d, see %s\n' "$name" $((SECONDS - start)) $rc "$log"
   return 1
 }
 
-status=0
-run reset_x dv/gate/tb_reset_x.sv --top tb_reset_x --seed 1 || status=1
+# one top-level test as its test list gives it
+run_listed() {
+  local list=$1 name=$2
+  read -r _ top flist seed _ plusargs < <(awk -v name="$name" '$1 == name' "$list")
+  [ -n "${top:-}" ] || { echo "FAIL $name not in $list"; return 1; }
+  # shellcheck disable=SC2086
+  run "$name" -f "$flist" --top "$top" --seed "$seed" $plusargs
+}
 
-# top_smoke as dv/tests.list gives it
-read -r _ top flist seed _ plusargs < <(awk '$1 == "top_smoke"' dv/tests.list)
-[ -n "${top:-}" ] || { echo "FAIL top_smoke not in dv/tests.list"; exit 1; }
-# shellcheck disable=SC2086
-run top_smoke -f "$flist" --top "$top" --seed "$seed" $plusargs || status=1
+status=0
+if [ "$block" = cfi ]; then
+  run reset_x dv/gate/tb_reset_x.sv --top tb_reset_x --seed 1 || status=1
+  run_listed dv/tests.list top_smoke || status=1
+else
+  run ecf_reset_x dv/ecf/gate/tb_ecf_reset_x.sv --top tb_ecf_reset_x --seed 1 || status=1
+  run_listed dv/ecf/tests.list "${GATE_ECF_TEST:-ecf_gate_smoke}" || status=1
+fi
 exit $status

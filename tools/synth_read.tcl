@@ -1,5 +1,6 @@
-# reads the slow-corner libraries, the RTL of the given file list with the given top, and the constraints
-proc cfi_read_design {top threads read_lefs {list rtl/cfi.f}} {
+# reads the slow-corner libraries, the RTL of the given file list with the given top, and the constraints;
+# settings that must come before the design is linked are given as a script in the last word
+proc cfi_read_design {top threads read_lefs {list rtl/cfi.f} {before_link {}}} {
   set platform $::env(FLOW_HOME)/platforms/asap7
   set nldm $platform/lib/NLDM
   set macros {fakeram7_2048x39 fakeram7_256x256 fakeregfile_64x64}
@@ -39,5 +40,6 @@ proc cfi_read_design {top threads read_lefs {list rtl/cfi.f}} {
 
   read_rtl -top $top -include rtl {*}$sources
   set_design_rules -same_polarity
+  uplevel 1 $before_link
   read_sdc syn/cfi.sdc
 }

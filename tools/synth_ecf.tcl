@@ -1,0 +1,72 @@
+# words: output folder and thread count
+set out [lindex $argv 0]
+set threads [lindex $argv 1]
+set top cfi_ecf_top
+set list rtl/ecf.f
+file mkdir $out
+
+# Each unit, and the solver's lane and Jacobi unit, is kept and built once at the clock of the constraints. The
+# flat block under -goal speed frees the period and maps the 32 solver lanes one by one.
+set units {u_ctrl u_ingest u_corner_turn u_correlator u_block_store u_solver u_filter u_output}
+set kept {
+  cfi_ecf_ctrl cfi_ecf_ingest cfi_ecf_corner_turn cfi_ecf_correlator cfi_ecf_block_store cfi_ecf_solver
+  cfi_ecf_filter cfi_ecf_output cfi_ecf_sv_lane cfi_ecf_jacobi
+}
+set effort [expr {[info exists ::env(SYNTH_ECF_EFFORT)] ? $::env(SYNTH_ECF_EFFORT) : "medium"}]
+
+source [file join [file dirname [info script]] synth_read.tcl]
+cfi_read_design $top $threads 0 $list {
+  set_keep_hierarchy -ports {*}$kept
+  set_build_cache build/synth_ecf_cache
+}
+set options [list -effort $effort -profile]
+if {[info exists ::env(SYNTH_ECF_BORDERS)]} {
+  lappend options -borders $::env(SYNTH_ECF_BORDERS)
+}
+synthesize {*}$options
+
+report_results > $out/results.rpt
+report_cell_usage > $out/cells.rpt
+report_design_area > $out/area.rpt
+report_memories > $out/memories.rpt
+report_worst_slack -max > $out/timing.rpt
+report_wns -max >> $out/timing.rpt
+report_tns -max >> $out/timing.rpt
+report_checks -path_delay max -group_path_count 2000 -slack_max 0 -format end >> $out/timing.rpt
+report_checks -path_delay max -path_count 5 > $out/paths.rpt
+report_estimate -path_count 4 > $out/estimate.rpt
+report_cache > $out/cache.rpt
+report_borders > $out/borders.txt
+write_netlist $out/$top.v
+
+# worst path ending in each unit, and worst path into it from another unit, which crosses a net of the top;
+# cells of kept units are named u_unit/cell
+set top_nets {}
+foreach net [get_nets *] {
+  if {[string first / [get_full_name $net]] < 0} {
+    lappend top_nets $net
+  }
+}
+set unit_report [open $out/units.rpt w]
+set between_report [open $out/between.rpt w]
+close $unit_report
+close $between_report
+foreach unit $units {
+  set ends [get_pins -quiet -hierarchical $unit/*/D]
+  foreach macro [get_cells -quiet -hierarchical -filter is_macro $unit/*] {
+    foreach pin [get_pins -quiet -of_objects $macro -filter {direction == input}] {
+      if {![get_property $pin is_clock]} {
+        lappend ends $pin
+      }
+    }
+  }
+  set unit_report [open $out/units.rpt a]
+  puts $unit_report "unit $unit, [llength $ends] ends"
+  close $unit_report
+  report_checks -path_delay max -to $ends -format end >> $out/units.rpt
+  set between_report [open $out/between.rpt a]
+  puts $between_report "into $unit"
+  close $between_report
+  report_checks -path_delay max -through $top_nets -to $ends >> $out/between.rpt
+}
+
