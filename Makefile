@@ -38,9 +38,7 @@ synth: synth-cfi synth-ecf
 
 # one block's synthesis at the slow corner: reports in build/synth (color flow) or build/synth_ecf
 synth-cfi: SYNTH_OUT = build/synth
-synth-ecf: SYNTH_OUT = build/synth_ecf
-synth-ecf: SYNTH_BLOCK = $(ECF_TOP) $(ECF_F)
-synth-cfi synth-ecf:
+synth-cfi:
 	mkdir -p $(SYNTH_OUT)
 	$(SYNTH_RUN) $(SYNTH_OUT) $$(nproc) $(SYNTH_BLOCK) > $(SYNTH_OUT)/synth.log 2>&1 \
 	  || { tail -20 $(SYNTH_OUT)/synth.log; exit 1; }
@@ -48,6 +46,21 @@ synth-cfi synth-ecf:
 	head -3 $(SYNTH_OUT)/timing.rpt
 	cat $(SYNTH_OUT)/units.rpt
 	grep -c '^Endpoint' $(SYNTH_OUT)/timing.rpt || true
+
+# the eigenvector clutter filter with its units kept, on 4 threads, timed as one netlist; fails on a missed clock
+ECF_SYNTH_OUT := build/synth_ecf
+synth-ecf:
+	mkdir -p $(ECF_SYNTH_OUT)
+	start=$$(date +%s); \
+	$(SYNTH_ECF_RUN) $(ECF_SYNTH_OUT) 4 > $(ECF_SYNTH_OUT)/synth.log 2>&1 \
+	  || { tail -20 $(ECF_SYNTH_OUT)/synth.log; exit 1; }; \
+	echo "wall time $$(( $$(date +%s) - start )) s"
+	cat $(ECF_SYNTH_OUT)/results.rpt $(ECF_SYNTH_OUT)/area.rpt $(ECF_SYNTH_OUT)/memories.rpt
+	cat $(ECF_SYNTH_OUT)/units.rpt
+	slack=$$(awk '$$1 == "worst" {print $$3; exit}' $(ECF_SYNTH_OUT)/timing.rpt); \
+	[ -n "$$slack" ] || { echo "no worst slack in $(ECF_SYNTH_OUT)/timing.rpt"; exit 1; }; \
+	echo "worst setup slack $$slack ps, $$(grep -c '^Endpoint' $(ECF_SYNTH_OUT)/timing.rpt || true) failing endpoints"; \
+	if awk -v slack=$$slack 'BEGIN {exit !(slack < 0)}'; then echo "cfi_ecf_top misses the clock"; exit 1; fi
 
 cases:
 	python3 dv/numpy/clutter_cases.py
@@ -111,8 +124,15 @@ equiv-cfi equiv-ecf:
 	done; \
 	exit $$status
 
-gate:
-	bash tools/gate_sim.sh
+# each block's synthesized netlist in the simulator: the reset check from X and one top-level test
+.PHONY: gate-cfi gate-ecf
+gate: gate-cfi gate-ecf
+
+gate-cfi:
+	bash tools/gate_sim.sh cfi
+
+gate-ecf:
+	bash tools/gate_sim.sh ecf
 
 netcheck: equiv gate
 
