@@ -75,7 +75,7 @@ run() {
 
 # one top-level test as its test list gives it
 run_listed() {
-  local list=$1 name=$2
+  local list=$1 name=$2 top flist seed plusargs
   read -r _ top flist seed _ plusargs < <(awk -v name="$name" '$1 == name' "$list")
   [ -n "${top:-}" ] || { echo "FAIL $name not in $list"; return 1; }
   # shellcheck disable=SC2086
