@@ -29,9 +29,9 @@ module cfi_ecf_filter
   localparam int unsigned QueueDepth = 4;
   localparam int unsigned OutDepth = 16;
   localparam int unsigned ReadStage = 1;
-  localparam int unsigned QueueStage = 4;
+  localparam int unsigned QueueStage = 3;
   localparam int unsigned LoadStage = ReadStage;
-  localparam int unsigned OutStage = 10;
+  localparam int unsigned OutStage = 8;
   localparam int unsigned BufferDepth = Slots * FramesMax;
   localparam int unsigned BufferAddrW = SlotW + FrameIdxW;
   localparam int unsigned PageRows = Pages * FramesMax;
@@ -189,20 +189,44 @@ module cfi_ecf_filter
   assign buffer_read = sub_valid_q[0];
   assign buffer_read_addr = {sub_q[0].slot, sub_q[0].index};
 
-  cfi_sram_1r1w #(
-      .Depth(BufferDepth),
-      .Width($bits(cfi_ecf_iq_t))
-  ) u_buffer (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .read_i      (buffer_read),
-      .read_addr_i (buffer_read_addr),
-      .read_data_o (buffer_read_data),
-      .write_i     (buffer_write_q),
-      .write_addr_i(buffer_write_addr_q),
-      .write_data_i(buffer_write_data_q),
-      .write_mask_i('1)
-  );
+  // One memory of exactly one pixel for each slot, so that no address can pass the end of the buffer. A
+  // read of a slot out of range gets zero and is flagged by the assertions below.
+  logic [SlotW-1:0] buffer_read_slot_q;
+  cfi_ecf_iq_t slot_read_data[Slots];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      buffer_read_slot_q <= '0;
+    end else if (buffer_read) begin
+      buffer_read_slot_q <= sub_q[0].slot;
+    end
+  end
+
+  for (genvar slot = 0; slot < Slots; slot++) begin : gen_buffer
+    cfi_sram_1r1w #(
+        .Depth(FramesMax),
+        .Width($bits(cfi_ecf_iq_t))
+    ) u_buffer (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .read_i      (buffer_read && sub_q[0].slot == SlotW'(slot)),
+        .read_addr_i (sub_q[0].index),
+        .read_data_o (slot_read_data[slot]),
+        .write_i     (buffer_write_q && buffer_write_addr_q[BufferAddrW-1:FrameIdxW] == SlotW'(slot)),
+        .write_addr_i(buffer_write_addr_q[FrameIdxW-1:0]),
+        .write_data_i(buffer_write_data_q),
+        .write_mask_i('1)
+    );
+  end
+
+  always_comb begin
+    buffer_read_data = '0;
+    for (int slot = 0; slot < Slots; slot++) begin
+      if (buffer_read_slot_q == SlotW'(slot)) begin
+        buffer_read_data = slot_read_data[slot];
+      end
+    end
+  end
 
   // basis pages, one read copy for each pass
   logic [PageAddrW-1:0] store_write_addr;
@@ -517,6 +541,8 @@ module cfi_ecf_filter
   // buffer, coefficient and queue invariants
   `CFI_ASSERT(FilterPendingDisjoint, !(in_accept && in_last && write_pending))
   `CFI_ASSERT(FilterSlotRange, write_slot_q < SlotW'(Slots))
+  `CFI_ASSERT(FilterReadSlotRange, buffer_read |-> sub_q[0].slot < SlotW'(Slots))
+  `CFI_ASSERT(FilterQueueSlotRange, seq_valid_q |-> seq_desc_q.slot < SlotW'(Slots))
   `CFI_ASSERT(FilterBufferNoCollision,
               !(buffer_write_q && buffer_read && buffer_write_addr_q == buffer_read_addr))
   `CFI_ASSERT(FilterCoefReady, c_load |-> c_ready_q[sub_q[LoadStage].slot])

@@ -25,33 +25,39 @@ module cfi_ecf_flt_proj
 );
 
   localparam int unsigned PieceW = 8;
-  localparam int unsigned SplitAt = 20;
-  localparam int unsigned Pieces = (BasisW + PieceW - 1) / PieceW;
-  localparam int unsigned ProductLowW = SplitAt + $clog2(Pieces);
-  localparam int unsigned ProductHighW = SampleW + BasisW - SplitAt + 1;
-  localparam int unsigned AccLowW = ProductLowW + 2 + FrameIdxW;
-  localparam int unsigned AccHighW = ProductHighW + 1 + FrameIdxW;
+  localparam int unsigned PiecesB = (BasisW + PieceW - 1) / PieceW;
+  localparam int unsigned PartW = SampleW + PieceW + 2;
   localparam int unsigned RoundShift = BasisFrac - ProjFrac;
-  localparam int unsigned JoinW = AccHighW + SplitAt - RoundShift;
-  localparam logic signed [AccLowW-1:0] RoundHalf = AccLowW'(1) <<< (RoundShift - 1);
-  localparam logic signed [JoinW-1:0] ProjMax = (JoinW'(1) <<< (ProjW - 1)) - 1;
-  localparam logic signed [JoinW-1:0] ProjMin = -(JoinW'(1) <<< (ProjW - 1));
-  localparam int unsigned MultStages = 2;
-  localparam int unsigned PairStage = MultStages + 1;
-  localparam int unsigned AccStage = PairStage + 1;
-  localparam int unsigned JoinStage = AccStage + 1;
+  // |P| <= 2^48 for 32 samples
+  localparam int unsigned SumW = 50;
+  localparam int unsigned CarryLowW = 25;
+  localparam int unsigned CarryHighW = SumW - CarryLowW;
+  localparam int unsigned LowKeepW = CarryLowW - RoundShift;
+  localparam int unsigned JoinW = SumW - RoundShift;
+  localparam int unsigned Words = 2 * PiecesB + 3;
+  localparam int unsigned PartStage = 1;
+  localparam int unsigned AccStage = PartStage + 1;
+  localparam int unsigned JoinStage = AccStage + 2;
 
-  // sums are carried as high * 2^20 + low, low signed, so that no add runs across bit 20
-  typedef struct packed {
-    logic signed [AccHighW-1:0] high;
-    logic signed [AccLowW-1:0]  low;
-  } split_t;
+  typedef logic [SumW-1:0] word_t;
 
   typedef struct packed {
     logic first;
     logic last;
     logic [SlotW-1:0] slot;
   } meta_t;
+
+  typedef struct packed {
+    logic [CarryHighW-1:0] sum;
+    logic [CarryHighW-1:0] carry;
+    logic carry_in;
+    logic [LowKeepW-1:0] low;
+  } join_low_t;
+
+  // part pb of a product at its weight, sign-extended where a signed piece took part
+  function automatic word_t placed(logic [PartW-1:0] part, int unsigned pb);
+    return word_t'($signed(part)) << (pb * PieceW);
+  endfunction
 
   logic [JoinStage:0] valid_q;
   meta_t meta_q[JoinStage+1];
@@ -83,146 +89,161 @@ module cfi_ecf_flt_proj
     end
   end
 
-  // four products a vector
-  split_t rr[Vectors];
-  split_t ii[Vectors];
-  split_t ri[Vectors];
-  split_t ir[Vectors];
+  // products, and accumulators in carry-save form, the rounding half added on the first sample
+  word_t acc_re_sum_q[Vectors];
+  word_t acc_re_carry_q[Vectors];
+  word_t acc_im_sum_q[Vectors];
+  word_t acc_im_carry_q[Vectors];
 
   for (genvar j = 0; j < Vectors; j++) begin : gen_vector
     logic signed [BasisW-1:0] v_re;
     logic signed [BasisW-1:0] v_im;
-    logic [ProductLowW-1:0] low_rr;
-    logic [ProductLowW-1:0] low_ii;
-    logic [ProductLowW-1:0] low_ri;
-    logic [ProductLowW-1:0] low_ir;
-    logic signed [ProductHighW-1:0] high_rr;
-    logic signed [ProductHighW-1:0] high_ii;
-    logic signed [ProductHighW-1:0] high_ri;
-    logic signed [ProductHighW-1:0] high_ir;
+    logic [0:0][PiecesB-1:0][PartW-1:0] part_rr;
+    logic [0:0][PiecesB-1:0][PartW-1:0] part_ii;
+    logic [0:0][PiecesB-1:0][PartW-1:0] part_ri;
+    logic [0:0][PiecesB-1:0][PartW-1:0] part_ir;
+    logic [Words-1:0][SumW-1:0] re_words;
+    logic [Words-1:0][SumW-1:0] im_words;
+    word_t re_sum;
+    word_t re_carry;
+    word_t im_sum;
+    word_t im_carry;
 
     assign v_re = row_q[BasisWordW*j+:BasisW];
     assign v_im = row_q[BasisWordW*j+BasisW+:BasisW];
 
     cfi_ecf_flt_mult #(
-        .WidthA (SampleW),
-        .WidthB (BasisW),
-        .PieceA (SampleW),
-        .PieceB (PieceW),
-        .SplitAt(SplitAt)
+        .WidthA(SampleW),
+        .WidthB(BasisW),
+        .PieceA(SampleW),
+        .PieceB(PieceW)
     ) u_mult_rr (
         .clk_i (clk_i),
         .a_i   (x_q[j].i),
         .b_i   (v_re),
-        .low_o (low_rr),
-        .high_o(high_rr)
+        .part_o(part_rr)
     );
 
     cfi_ecf_flt_mult #(
-        .WidthA (SampleW),
-        .WidthB (BasisW),
-        .PieceA (SampleW),
-        .PieceB (PieceW),
-        .SplitAt(SplitAt)
+        .WidthA(SampleW),
+        .WidthB(BasisW),
+        .PieceA(SampleW),
+        .PieceB(PieceW)
     ) u_mult_ii (
         .clk_i (clk_i),
         .a_i   (x_q[j].q),
         .b_i   (v_im),
-        .low_o (low_ii),
-        .high_o(high_ii)
+        .part_o(part_ii)
     );
 
     cfi_ecf_flt_mult #(
-        .WidthA (SampleW),
-        .WidthB (BasisW),
-        .PieceA (SampleW),
-        .PieceB (PieceW),
-        .SplitAt(SplitAt)
+        .WidthA(SampleW),
+        .WidthB(BasisW),
+        .PieceA(SampleW),
+        .PieceB(PieceW)
     ) u_mult_ri (
         .clk_i (clk_i),
         .a_i   (x_q[j].q),
         .b_i   (v_re),
-        .low_o (low_ri),
-        .high_o(high_ri)
+        .part_o(part_ri)
     );
 
     cfi_ecf_flt_mult #(
-        .WidthA (SampleW),
-        .WidthB (BasisW),
-        .PieceA (SampleW),
-        .PieceB (PieceW),
-        .SplitAt(SplitAt)
+        .WidthA(SampleW),
+        .WidthB(BasisW),
+        .PieceA(SampleW),
+        .PieceB(PieceW)
     ) u_mult_ir (
         .clk_i (clk_i),
         .a_i   (x_q[j].i),
         .b_i   (v_im),
-        .low_o (low_ir),
-        .high_o(high_ir)
+        .part_o(part_ir)
     );
 
-    assign rr[j] = '{high: AccHighW'(high_rr), low: AccLowW'({1'b0, low_rr})};
-    assign ii[j] = '{high: AccHighW'(high_ii), low: AccLowW'({1'b0, low_ii})};
-    assign ri[j] = '{high: AccHighW'(high_ri), low: AccLowW'({1'b0, low_ri})};
-    assign ir[j] = '{high: AccHighW'(high_ir), low: AccLowW'({1'b0, low_ir})};
-  end
-
-  // conj(v) x, one pair sum a part
-  split_t pair_re_q[Vectors];
-  split_t pair_im_q[Vectors];
-
-  always_ff @(posedge clk_i) begin
-    for (int j = 0; j < Vectors; j++) begin
-      pair_re_q[j] <= '{high: rr[j].high + ii[j].high, low: rr[j].low + ii[j].low};
-      pair_im_q[j] <= '{high: ri[j].high - ir[j].high, low: ri[j].low - ir[j].low};
+    // P takes conj(v) x = (vr xr + vi xi) + i (vr xi - vi xr), a subtracted word as its complement
+    // with its +1 in the constant word
+    always_comb begin
+      for (int unsigned pb = 0; pb < PiecesB; pb++) begin
+        re_words[pb] = placed(part_rr[0][pb], pb);
+        re_words[PiecesB+pb] = placed(part_ii[0][pb], pb);
+        im_words[pb] = placed(part_ri[0][pb], pb);
+        im_words[PiecesB+pb] = ~placed(part_ir[0][pb], pb);
+      end
+      re_words[2*PiecesB] = meta_q[PartStage].first ? '0 : acc_re_sum_q[j];
+      re_words[2*PiecesB+1] = meta_q[PartStage].first ? '0 : acc_re_carry_q[j];
+      re_words[2*PiecesB+2] = meta_q[PartStage].first ? word_t'(1) << (RoundShift - 1) : '0;
+      im_words[2*PiecesB] = meta_q[PartStage].first ? '0 : acc_im_sum_q[j];
+      im_words[2*PiecesB+1] = meta_q[PartStage].first ? '0 : acc_im_carry_q[j];
+      im_words[2*PiecesB+2] = (meta_q[PartStage].first ? word_t'(1) << (RoundShift - 1) : '0)
+                              | word_t'(PiecesB);
     end
-  end
 
-  // accumulators, the low lane seeded with the rounding half on the first sample
-  split_t acc_re_q[Vectors];
-  split_t acc_im_q[Vectors];
+    cfi_ecf_flt_csa #(
+        .Width (SumW),
+        .Inputs(Words)
+    ) u_re_csa (
+        .word_i (re_words),
+        .sum_o  (re_sum),
+        .carry_o(re_carry)
+    );
 
-  always_ff @(posedge clk_i) begin
-    if (valid_q[PairStage]) begin
-      for (int j = 0; j < Vectors; j++) begin
-        if (meta_q[PairStage].first) begin
-          acc_re_q[j] <= '{high: pair_re_q[j].high, low: RoundHalf + pair_re_q[j].low};
-          acc_im_q[j] <= '{high: pair_im_q[j].high, low: RoundHalf + pair_im_q[j].low};
-        end else begin
-          acc_re_q[j] <= '{
-              high: acc_re_q[j].high + pair_re_q[j].high,
-              low: acc_re_q[j].low + pair_re_q[j].low
-          };
-          acc_im_q[j] <= '{
-              high: acc_im_q[j].high + pair_im_q[j].high,
-              low: acc_im_q[j].low + pair_im_q[j].low
-          };
-        end
+    cfi_ecf_flt_csa #(
+        .Width (SumW),
+        .Inputs(Words)
+    ) u_im_csa (
+        .word_i (im_words),
+        .sum_o  (im_sum),
+        .carry_o(im_carry)
+    );
+
+    always_ff @(posedge clk_i) begin
+      if (valid_q[PartStage]) begin
+        acc_re_sum_q[j] <= re_sum;
+        acc_re_carry_q[j] <= re_carry;
+        acc_im_sum_q[j] <= im_sum;
+        acc_im_carry_q[j] <= im_carry;
       end
     end
   end
 
-  // floor((P + 2^9) / 2^10) from the two lanes
+  // floor((P + 2^9) / 2^10), the two words added in two short pieces, one a stage
+  function automatic join_low_t join_low(word_t sum, word_t carry);
+    logic [CarryLowW:0] low;
+    low = {1'b0, sum[CarryLowW-1:0]} + {1'b0, carry[CarryLowW-1:0]};
+    return '{
+        sum: sum[SumW-1:CarryLowW],
+        carry: carry[SumW-1:CarryLowW],
+        carry_in: low[CarryLowW],
+        low: low[CarryLowW-1:RoundShift]
+    };
+  endfunction
+
+  function automatic logic signed [JoinW-1:0] join_high(join_low_t low);
+    logic [CarryHighW-1:0] high;
+    high = low.sum + low.carry + CarryHighW'(low.carry_in);
+    return {high, low.low};
+  endfunction
+
+  join_low_t join_low_re_q[Vectors];
+  join_low_t join_low_im_q[Vectors];
   logic signed [JoinW-1:0] join_re_q[Vectors];
   logic signed [JoinW-1:0] join_im_q[Vectors];
 
   always_ff @(posedge clk_i) begin
     for (int j = 0; j < Vectors; j++) begin
-      join_re_q[j] <= (JoinW'(acc_re_q[j].high) <<< (SplitAt - RoundShift))
-                      + JoinW'(acc_re_q[j].low >>> RoundShift);
-      join_im_q[j] <= (JoinW'(acc_im_q[j].high) <<< (SplitAt - RoundShift))
-                      + JoinW'(acc_im_q[j].low >>> RoundShift);
+      join_low_re_q[j] <= join_low(acc_re_sum_q[j], acc_re_carry_q[j]);
+      join_low_im_q[j] <= join_low(acc_im_sum_q[j], acc_im_carry_q[j]);
+      join_re_q[j] <= join_high(join_low_re_q[j]);
+      join_im_q[j] <= join_high(join_low_im_q[j]);
     end
   end
 
-  // saturation
+  // saturation, on the bits above the coefficient word alone
   function automatic logic [ProjW-1:0] saturate(logic signed [JoinW-1:0] joined);
-    if (joined > ProjMax) begin
-      return ProjMax[ProjW-1:0];
+    if (joined[JoinW-1:ProjW-1] == '0 || joined[JoinW-1:ProjW-1] == '1) begin
+      return joined[ProjW-1:0];
     end
-    if (joined < ProjMin) begin
-      return ProjMin[ProjW-1:0];
-    end
-    return joined[ProjW-1:0];
+    return joined[JoinW-1] ? {1'b1, {(ProjW - 1) {1'b0}}} : {1'b0, {(ProjW - 1) {1'b1}}};
   endfunction
 
   always_comb begin

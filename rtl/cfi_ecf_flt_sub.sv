@@ -18,37 +18,39 @@ module cfi_ecf_flt_sub
 );
 
   localparam int unsigned SampleShift = BasisFrac + ProjFrac;
-  localparam int unsigned SplitAt = SampleShift - FiltFrac;
+  localparam int unsigned RoundShift = SampleShift - FiltFrac;
   localparam int unsigned PieceA = 12;
   localparam int unsigned PieceB = 9;
-  localparam int unsigned ProductLowW = SplitAt + $clog2(
-      ((BasisW + PieceA - 1) / PieceA) * ((ProjW + PieceB - 1) / PieceB)
-  );
-  localparam int unsigned ProductHighW = BasisW + ProjW - SplitAt + 1;
-  localparam int unsigned HighW = 38;
-  localparam int unsigned LowW = ProductLowW + 5;
-  localparam logic signed [LowW-1:0] RoundHalf = LowW'(1) <<< (SplitAt - 1);
-  localparam logic signed [HighW-1:0] FiltMax = (HighW'(1) <<< (FiltW - 1)) - 1;
-  localparam logic signed [HighW-1:0] FiltMin = -(HighW'(1) <<< (FiltW - 1));
-  localparam int unsigned XDelay = 5;
+  localparam int unsigned PiecesA = (BasisW + PieceA - 1) / PieceA;
+  localparam int unsigned PiecesB = (ProjW + PieceB - 1) / PieceB;
+  localparam int unsigned Parts = PiecesA * PiecesB;
+  localparam int unsigned PartW = PieceA + PieceB + 2;
+  // |S| < 2^66 for any basis words and coefficients
+  localparam int unsigned SumW = 67;
+  localparam int unsigned JoinedW = SumW - RoundShift;
+  localparam int unsigned CarryLowW = 23;
+  localparam int unsigned CarryMidW = 22;
+  localparam int unsigned CarryHighW = SumW - CarryLowW - CarryMidW;
+  localparam int unsigned MidKeepW = CarryLowW + CarryMidW - RoundShift;
+  localparam int unsigned VectorWords = 2 * Parts;
+  localparam int unsigned XDelay = 2;
 
-  // the adder tree below is laid out for six vectors
-  if (Vectors != 6) begin : gen_vectors_check
-    $error("cfi_ecf_flt_sub takes six vectors");
-  end
+  typedef logic [SumW-1:0] word_t;
 
-  // every wide value is carried as high * 2^30 + low, low signed, so that no add runs across bit 30
-  typedef struct packed {
-    logic signed [HighW-1:0] high;
-    logic signed [LowW-1:0]  low;
-  } split_t;
-
-  function automatic split_t add(split_t a, split_t b);
-    return '{high: a.high + b.high, low: a.low + b.low};
+  // the constant of S, with the +1 of every word that is subtracted as its complement
+  function automatic word_t constant_word(int unsigned negated);
+    return word_t'(1) << (RoundShift - 1) | word_t'(negated);
   endfunction
 
-  function automatic split_t subtract(split_t a, split_t b);
-    return '{high: a.high - b.high, low: a.low - b.low};
+  // part (pa, pb) of a product at its weight, sign-extended where a signed piece took part
+  function automatic word_t placed(logic [PartW-1:0] part, int unsigned pa, int unsigned pb);
+    word_t word;
+    if (pa == PiecesA - 1 || pb == PiecesB - 1) begin
+      word = word_t'($signed(part));
+    end else begin
+      word = word_t'(part);
+    end
+    return word << (pa * PieceA + pb * PieceB);
   endfunction
 
   logic [RowW-1:0] row_q;
@@ -65,25 +67,27 @@ module cfi_ecf_flt_sub
     end
   end
 
-  // four products a vector
-  split_t rr[Vectors];
-  split_t ii[Vectors];
-  split_t ri[Vectors];
-  split_t ir[Vectors];
+  // products and their carry-save sums for each vector
+  word_t vector_re_sum_q[Vectors];
+  word_t vector_re_carry_q[Vectors];
+  word_t vector_im_sum_q[Vectors];
+  word_t vector_im_carry_q[Vectors];
 
   for (genvar j = 0; j < Vectors; j++) begin : gen_vector
     logic signed [BasisW-1:0] v_re;
     logic signed [BasisW-1:0] v_im;
     logic signed [ProjW-1:0] c_re;
     logic signed [ProjW-1:0] c_im;
-    logic [ProductLowW-1:0] low_rr;
-    logic [ProductLowW-1:0] low_ii;
-    logic [ProductLowW-1:0] low_ri;
-    logic [ProductLowW-1:0] low_ir;
-    logic signed [ProductHighW-1:0] high_rr;
-    logic signed [ProductHighW-1:0] high_ii;
-    logic signed [ProductHighW-1:0] high_ri;
-    logic signed [ProductHighW-1:0] high_ir;
+    logic [PiecesA-1:0][PiecesB-1:0][PartW-1:0] part_rr;
+    logic [PiecesA-1:0][PiecesB-1:0][PartW-1:0] part_ii;
+    logic [PiecesA-1:0][PiecesB-1:0][PartW-1:0] part_ri;
+    logic [PiecesA-1:0][PiecesB-1:0][PartW-1:0] part_ir;
+    logic [VectorWords-1:0][SumW-1:0] re_words;
+    logic [VectorWords-1:0][SumW-1:0] im_words;
+    word_t re_sum;
+    word_t re_carry;
+    word_t im_sum;
+    word_t im_carry;
 
     assign v_re = row_q[BasisWordW*j+:BasisW];
     assign v_im = row_q[BasisWordW*j+BasisW+:BasisW];
@@ -91,120 +95,201 @@ module cfi_ecf_flt_sub
     assign c_im = c_i[j][2*ProjW-1:ProjW];
 
     cfi_ecf_flt_mult #(
-        .WidthA (BasisW),
-        .WidthB (ProjW),
-        .PieceA (PieceA),
-        .PieceB (PieceB),
-        .SplitAt(SplitAt)
+        .WidthA(BasisW),
+        .WidthB(ProjW),
+        .PieceA(PieceA),
+        .PieceB(PieceB)
     ) u_mult_rr (
         .clk_i (clk_i),
         .a_i   (v_re),
         .b_i   (c_re),
-        .low_o (low_rr),
-        .high_o(high_rr)
+        .part_o(part_rr)
     );
 
     cfi_ecf_flt_mult #(
-        .WidthA (BasisW),
-        .WidthB (ProjW),
-        .PieceA (PieceA),
-        .PieceB (PieceB),
-        .SplitAt(SplitAt)
+        .WidthA(BasisW),
+        .WidthB(ProjW),
+        .PieceA(PieceA),
+        .PieceB(PieceB)
     ) u_mult_ii (
         .clk_i (clk_i),
         .a_i   (v_im),
         .b_i   (c_im),
-        .low_o (low_ii),
-        .high_o(high_ii)
+        .part_o(part_ii)
     );
 
     cfi_ecf_flt_mult #(
-        .WidthA (BasisW),
-        .WidthB (ProjW),
-        .PieceA (PieceA),
-        .PieceB (PieceB),
-        .SplitAt(SplitAt)
+        .WidthA(BasisW),
+        .WidthB(ProjW),
+        .PieceA(PieceA),
+        .PieceB(PieceB)
     ) u_mult_ri (
         .clk_i (clk_i),
         .a_i   (v_re),
         .b_i   (c_im),
-        .low_o (low_ri),
-        .high_o(high_ri)
+        .part_o(part_ri)
     );
 
     cfi_ecf_flt_mult #(
-        .WidthA (BasisW),
-        .WidthB (ProjW),
-        .PieceA (PieceA),
-        .PieceB (PieceB),
-        .SplitAt(SplitAt)
+        .WidthA(BasisW),
+        .WidthB(ProjW),
+        .PieceA(PieceA),
+        .PieceB(PieceB)
     ) u_mult_ir (
         .clk_i (clk_i),
         .a_i   (v_im),
         .b_i   (c_re),
-        .low_o (low_ir),
-        .high_o(high_ir)
+        .part_o(part_ir)
     );
 
-    assign rr[j] = '{high: HighW'(high_rr), low: LowW'({1'b0, low_rr})};
-    assign ii[j] = '{high: HighW'(high_ii), low: LowW'({1'b0, low_ii})};
-    assign ri[j] = '{high: HighW'(high_ri), low: LowW'({1'b0, low_ri})};
-    assign ir[j] = '{high: HighW'(high_ir), low: LowW'({1'b0, low_ir})};
+    // S takes -(vr cr - vi ci) and -(vr ci + vi cr), a subtracted word as its complement
+    always_comb begin
+      for (int unsigned pa = 0; pa < PiecesA; pa++) begin
+        for (int unsigned pb = 0; pb < PiecesB; pb++) begin
+          re_words[pa*PiecesB+pb] = ~placed(part_rr[pa][pb], pa, pb);
+          re_words[Parts+pa*PiecesB+pb] = placed(part_ii[pa][pb], pa, pb);
+          im_words[pa*PiecesB+pb] = ~placed(part_ri[pa][pb], pa, pb);
+          im_words[Parts+pa*PiecesB+pb] = ~placed(part_ir[pa][pb], pa, pb);
+        end
+      end
+    end
+
+    cfi_ecf_flt_csa #(
+        .Width (SumW),
+        .Inputs(VectorWords)
+    ) u_re_csa (
+        .word_i (re_words),
+        .sum_o  (re_sum),
+        .carry_o(re_carry)
+    );
+
+    cfi_ecf_flt_csa #(
+        .Width (SumW),
+        .Inputs(VectorWords)
+    ) u_im_csa (
+        .word_i (im_words),
+        .sum_o  (im_sum),
+        .carry_o(im_carry)
+    );
+
+    always_ff @(posedge clk_i) begin
+      vector_re_sum_q[j] <= re_sum;
+      vector_re_carry_q[j] <= re_carry;
+      vector_im_sum_q[j] <= im_sum;
+      vector_im_carry_q[j] <= im_carry;
+    end
   end
 
-  // adder tree, S = x * 2^42 + 2^29 - sum of v c
-  split_t pair_re_q[Vectors];
-  split_t pair_im_q[Vectors];
-  split_t quad_re_q[Vectors/2];
-  split_t quad_im_q[Vectors/2];
-  split_t half_re_q[2];
-  split_t half_im_q[2];
-  split_t total_re_q;
-  split_t total_im_q;
-  split_t sample_re;
-  split_t sample_im;
+  // S = x * 2^42 + 2^29 - sum of v c, in carry-save form
+  logic [2*Vectors:0][SumW-1:0] total_re_words;
+  logic [2*Vectors:0][SumW-1:0] total_im_words;
+  word_t total_re_sum;
+  word_t total_re_carry;
+  word_t total_im_sum;
+  word_t total_im_carry;
+  word_t total_re_sum_q;
+  word_t total_re_carry_q;
+  word_t total_im_sum_q;
+  word_t total_im_carry_q;
 
-  assign sample_re = '{high: HighW'(x_q[XDelay].i) <<< FiltFrac, low: RoundHalf};
-  assign sample_im = '{high: HighW'(x_q[XDelay].q) <<< FiltFrac, low: RoundHalf};
-
-  always_ff @(posedge clk_i) begin
+  always_comb begin
     for (int j = 0; j < Vectors; j++) begin
-      pair_re_q[j] <= subtract(rr[j], ii[j]);
-      pair_im_q[j] <= add(ri[j], ir[j]);
+      total_re_words[2*j] = vector_re_sum_q[j];
+      total_re_words[2*j+1] = vector_re_carry_q[j];
+      total_im_words[2*j] = vector_im_sum_q[j];
+      total_im_words[2*j+1] = vector_im_carry_q[j];
     end
-
-    for (int pair = 0; pair < Vectors / 2; pair++) begin
-      quad_re_q[pair] <= add(pair_re_q[2*pair], pair_re_q[2*pair+1]);
-      quad_im_q[pair] <= add(pair_im_q[2*pair], pair_im_q[2*pair+1]);
-    end
-
-    half_re_q[0] <= add(quad_re_q[0], quad_re_q[1]);
-    half_im_q[0] <= add(quad_im_q[0], quad_im_q[1]);
-    half_re_q[1] <= subtract(sample_re, quad_re_q[2]);
-    half_im_q[1] <= subtract(sample_im, quad_im_q[2]);
-
-    total_re_q   <= subtract(half_re_q[1], half_re_q[0]);
-    total_im_q   <= subtract(half_im_q[1], half_im_q[0]);
+    total_re_words[2*Vectors] = (word_t'($signed(x_q[XDelay].i)) << SampleShift)
+                              | constant_word(Vectors * Parts);
+    total_im_words[2*Vectors] = (word_t'($signed(x_q[XDelay].q)) << SampleShift)
+                              | constant_word(2 * Vectors * Parts);
   end
 
-  // floor(S / 2^30), the carries of the low sum joined to the high sum
-  logic signed [HighW-1:0] joined_re_q;
-  logic signed [HighW-1:0] joined_im_q;
+  cfi_ecf_flt_csa #(
+      .Width (SumW),
+      .Inputs(2 * Vectors + 1)
+  ) u_total_re_csa (
+      .word_i (total_re_words),
+      .sum_o  (total_re_sum),
+      .carry_o(total_re_carry)
+  );
+
+  cfi_ecf_flt_csa #(
+      .Width (SumW),
+      .Inputs(2 * Vectors + 1)
+  ) u_total_im_csa (
+      .word_i (total_im_words),
+      .sum_o  (total_im_sum),
+      .carry_o(total_im_carry)
+  );
 
   always_ff @(posedge clk_i) begin
-    joined_re_q <= total_re_q.high + HighW'(total_re_q.low >>> SplitAt);
-    joined_im_q <= total_im_q.high + HighW'(total_im_q.low >>> SplitAt);
+    total_re_sum_q   <= total_re_sum;
+    total_re_carry_q <= total_re_carry;
+    total_im_sum_q   <= total_im_sum;
+    total_im_carry_q <= total_im_carry;
   end
 
-  // saturation
-  function automatic logic [FiltW-1:0] saturate(logic signed [HighW-1:0] joined);
-    if (joined > FiltMax) begin
-      return FiltMax[FiltW-1:0];
+  // floor(S / 2^30), the two words added in three short pieces, one a stage
+  typedef struct packed {
+    logic [CarryHighW+CarryMidW-1:0] sum;
+    logic [CarryHighW+CarryMidW-1:0] carry;
+    logic carry_in;
+  } join_low_t;
+
+  typedef struct packed {
+    logic [CarryHighW-1:0] sum;
+    logic [CarryHighW-1:0] carry;
+    logic carry_in;
+    logic [MidKeepW-1:0] mid;
+  } join_mid_t;
+
+  function automatic join_low_t join_low(word_t sum, word_t carry);
+    logic [CarryLowW:0] low;
+    low = {1'b0, sum[CarryLowW-1:0]} + {1'b0, carry[CarryLowW-1:0]};
+    return '{sum: sum[SumW-1:CarryLowW], carry: carry[SumW-1:CarryLowW], carry_in: low[CarryLowW]};
+  endfunction
+
+  function automatic join_mid_t join_mid(join_low_t low);
+    logic [CarryMidW:0] mid;
+    mid = {1'b0, low.sum[CarryMidW-1:0]} + {1'b0, low.carry[CarryMidW-1:0]}
+          + (CarryMidW + 1)'(low.carry_in);
+    return '{
+        sum: low.sum[CarryHighW+CarryMidW-1:CarryMidW],
+        carry: low.carry[CarryHighW+CarryMidW-1:CarryMidW],
+        carry_in: mid[CarryMidW],
+        mid: mid[CarryMidW-1:CarryMidW-MidKeepW]
+    };
+  endfunction
+
+  function automatic logic signed [JoinedW-1:0] join_high(join_mid_t mid);
+    logic [CarryHighW-1:0] high;
+    high = mid.sum + mid.carry + CarryHighW'(mid.carry_in);
+    return {high, mid.mid};
+  endfunction
+
+  join_low_t join_low_re_q;
+  join_low_t join_low_im_q;
+  join_mid_t join_mid_re_q;
+  join_mid_t join_mid_im_q;
+  logic signed [JoinedW-1:0] joined_re_q;
+  logic signed [JoinedW-1:0] joined_im_q;
+
+  always_ff @(posedge clk_i) begin
+    join_low_re_q <= join_low(total_re_sum_q, total_re_carry_q);
+    join_low_im_q <= join_low(total_im_sum_q, total_im_carry_q);
+    join_mid_re_q <= join_mid(join_low_re_q);
+    join_mid_im_q <= join_mid(join_low_im_q);
+    joined_re_q   <= join_high(join_mid_re_q);
+    joined_im_q   <= join_high(join_mid_im_q);
+  end
+
+  // saturation, on the bits above the output word alone
+  function automatic logic [FiltW-1:0] saturate(logic signed [JoinedW-1:0] joined);
+    if (joined[JoinedW-1:FiltW-1] == '0 || joined[JoinedW-1:FiltW-1] == '1) begin
+      return joined[FiltW-1:0];
     end
-    if (joined < FiltMin) begin
-      return FiltMin[FiltW-1:0];
-    end
-    return joined[FiltW-1:0];
+    return joined[JoinedW-1] ? {1'b1, {(FiltW - 1) {1'b0}}} : {1'b0, {(FiltW - 1) {1'b1}}};
   endfunction
 
   assign y_o.i = saturate(joined_re_q);

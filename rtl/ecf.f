@@ -24,6 +24,7 @@ rtl/cfi_ecf_sv_lane.sv
 rtl/cfi_ecf_sv_tree.sv
 rtl/cfi_ecf_sv_seq.sv
 rtl/cfi_ecf_solver.sv
+rtl/cfi_ecf_flt_csa.sv
 rtl/cfi_ecf_flt_mult.sv
 rtl/cfi_ecf_flt_proj.sv
 rtl/cfi_ecf_flt_sub.sv

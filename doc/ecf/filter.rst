@@ -163,34 +163,38 @@ Pipeline
 A two-entry skid buffer (cfi_skid) takes the input stream and registers ``s_ready_o``. Behind it the writer
 accepts at most one beat a cycle. It writes the sample into the ensemble buffer and starts it down the
 projection pipeline. The ensemble buffer holds three pixels of up to 32 samples (3 x 32 x 32 bits) as a
-ring of slots. It is a cfi_sram_1r1w of 96 words at address slot·32 + n, built from flops because it is below
-the wrapper's macro threshold. Its write lands in the cycle after the writer accepts the sample.
+ring of slots. Each slot is a cfi_sram_1r1w of 32 words at address n, built from flops because it is below
+the wrapper's macro threshold, so no address can pass the end of a slot. Its write lands in the cycle after
+the writer accepts the sample.
 
-Wide sums are never formed in one add. Every product and every sum is carried as two lanes, high·2^s + low,
-with the low lane holding the bits below a fixed split s, so that no carry runs across the split. The lanes
-are joined once, at the end of each pass. Each multiplier (cfi_ecf_flt_mult) cuts both operands into pieces,
-the top piece signed and the others unsigned, forms the short partial products in one stage and adds them
-into the two lanes in the next one or two stages.
+Wide sums are never formed with a long carry. Each multiplier (cfi_ecf_flt_mult) cuts both operands into
+pieces, the top piece signed and the others unsigned, and registers the short partial products. Every sum of
+products is then formed in carry-save form (cfi_ecf_flt_csa), as a sum word and a carry word of full width
+built from full adders alone, and the two words are added in pieces of at most 25 bits, one piece a stage,
+each passing its carry to the next. A product that is subtracted enters the carry-save sum as its complement,
+and the +1 of each such product is folded into a constant word. All sums are exact, so the result is the one
+defined above.
 
 The projection pass presents the row address {page, n} in the cycle after the writer accepts sample n. The
 row is registered with the vectors at or above the rank cleared, together with the sample, which is held
-once for each vector. Each of the 24 real products (four for each of six vectors) is the sample part times
-the four bytes of the basis word, split at bit 20. One stage forms the two pair sums of conj(v)·x, and the
-accumulators add them, the low lane seeded with the rounding half 2^9 on the pixel's first sample. One more
-stage joins the lanes into floor((P_j + 2^9)/2^10), and after the pixel's last sample the saturated C_j is
-written into the slot's own coefficient register. Vectors at or above the rank give C_j = 0.
+once for each vector. Each of the 24 real products (four for each of six vectors) is the sample times the
+four bytes of the basis word. The accumulators of conj(v)·x hold P_j in carry-save form, 50 bits wide, and
+take the eight partial products of a sample in one stage. On a pixel's first sample they start from the
+rounding half 2^9 instead of their old contents. Two more stages add the two words into
+floor((P_j + 2^9)/2^10), and after the pixel's last sample the saturated C_j is written into the slot's own
+coefficient register. Vectors at or above the rank give C_j = 0.
 
-Five edges after the writer accepts a pixel's last sample, its descriptor (slot, N, rank, page, gain, block
+Four edges after the writer accepts a pixel's last sample, its descriptor (slot, N, rank, page, gain, block
 markers) enters a four-entry pixel queue. The subtraction sequencer takes the head of the queue and issues
 one sample a cycle. It takes the next descriptor on the edge that issues the current pixel's last sample, so
 consecutive pixels leave without a gap. An issued sample presents its buffer address and its row address in
 the same cycle. When the row returns, the slot's coefficients are loaded into a working register on the
 pixel's first sample, and the row is registered with the vectors at or above the rank cleared. Each of the 24
 products V·C is formed from twelve partial products of 12-bit pieces of the basis word and 9-bit pieces of
-the coefficient, split at bit 30, in three stages. The adder tree then forms the six complex products
-v_j[n]·c_j in one stage, sums them in pairs, then in a pair and a single, the single subtracted from
-X·2^42 + 2^29, and then takes the difference of the two. The next stage joins the lanes into
-floor(S[n]/2^30), which is saturated on its way into the output queue.
+the coefficient. One stage reduces the 24 partial products of each vector and part to a carry-save pair, and
+the next reduces the six pairs and the word X·2^42 + 2^29 to one pair, 67 bits wide. Three stages then add
+the pair in pieces of 23, 22 and 22 bits, and the top 37 bits are floor(S[n]/2^30), which is saturated on its
+way into the output queue.
 
 .. list-table:: Stage timing, in clock edges after the writer accepts the sample (projection) or the
    sequencer issues it (subtraction)
@@ -212,34 +216,28 @@ floor(S[n]/2^30), which is saturated on its way into the output queue.
      - partial products
      - partial products
    * - 4
-     - product lanes
-     - partial products summed for each piece of the basis word
+     - accumulators, descriptor of the last sample enters the pixel queue
+     - carry-save pair for each vector
    * - 5
-     - pair sums, descriptor of the last sample enters the pixel queue
-     - product lanes
+     - low 25 bits added
+     - carry-save pair of S[n]
    * - 6
-     - accumulators
-     - complex products v_j[n]·c_j
+     - floor((P_j + 2^9)/2^10)
+     - low 23 bits added
    * - 7
-     - lanes joined, floor((P_j + 2^9)/2^10)
-     - pair sums
-   * - 8
      - C_j written into the slot register
-     - pair and single sums
+     - next 22 bits added
+   * - 8
+     -
+     - top 22 bits added, floor(S[n]/2^30)
    * - 9
      -
-     - S[n] lanes
-   * - 10
-     -
-     - lanes joined, floor(S[n]/2^30)
-   * - 11
-     -
      - Y[n] enters the output queue
-   * - 12
+   * - 10
      -
      - Y[n] in the output register, ``m_valid_o`` high
 
-The projection latency is 7 cycles, from the edge on which the writer accepts a pixel's last sample to the
+The projection latency is 6 cycles, from the edge on which the writer accepts a pixel's last sample to the
 edge on which the sequencer issues its first sample, when the sequencer is idle. The working register loads
 C_j on edge 2 of the first sample, which is the first edge after the slot register holds it, so the two
 passes need no handshake beyond the pixel queue.
@@ -247,8 +245,8 @@ passes need no handshake beyond the pixel queue.
 Latency
 ~~~~~~~
 
-With the output unstalled and the pipeline idle, the first sample of a pixel leaves 20 cycles after the input
-beat of the pixel's last sample: one cycle in the skid buffer, seven of projection latency and twelve in the
+With the output unstalled and the pipeline idle, the first sample of a pixel leaves 17 cycles after the input
+beat of the pixel's last sample: one cycle in the skid buffer, six of projection latency and ten in the
 subtraction pass. Sample n of the pixel follows n cycles after the first. The filter unit bench
 (tb_filter, in make test) measures the figure.
 
@@ -263,7 +261,7 @@ no later than the cycle in which the writer accepts the sample that replaces it,
 after that, so an overwritten sample has always been read.
 
 At a fixed N the writer enters the slot that is being read 2N + 1 cycles after that slot's last sample was
-accepted, while sample n of that slot is issued 7 + n cycles after it. At N = 8 that leaves a margin of 9
+accepted, while sample n of that slot is issued 6 + n cycles after it. At N = 8 that leaves a margin of 10
 cycles, so the filter accepts one sample a cycle at every fixed N, across pixels and blocks. The rank, page
 and gain may change at every block without a gap.
 
@@ -271,7 +269,7 @@ Flow control
 ~~~~~~~~~~~~
 
 The pipeline behind the writer never stalls. The sequencer issues a sample only while it holds a credit for a
-place in the sixteen-entry output queue, which covers the twelve edges from issue to the output register and
+place in the sixteen-entry output queue, which covers the ten edges from issue to the output register and
 the return of the credit. The output queue, the credit counter and the flop stage that drives ``m_valid_o``
 and ``m_beat_o`` form cfi_ecf_flt_out. ``m_ready_i`` reaches nothing but that stage, so there is no
 combinational path from ``m_ready_i`` to ``s_ready_o``. Backpressure on the output stops the sequencer. The
@@ -283,8 +281,8 @@ Change of N
 
 A block of larger N than the one before it never stalls the input. When N falls, the last long pixel holds
 its slot while the subtraction pass reads it, and the writer fills the other two slots with short pixels and
-then waits to finish the third in that slot. The input then stalls once, for at most N_old + 7 - 3·N_new
-cycles (15 cycles from N = 32 to N = 8), and the filter runs at one sample a cycle again. The filter unit
+then waits to finish the third in that slot. The input then stalls once, for at most N_old + 6 - 3·N_new
+cycles (14 cycles from N = 32 to N = 8), and the filter runs at one sample a cycle again. The filter unit
 bench (tb_filter, in make test) measures the stall from 32 to 8, 32 to 16, 12 to 8 and 8 to 32, and checks
 that a fixed N of 8, 16 and 32 never stalls.
 
@@ -304,6 +302,8 @@ Assertions
      - N is 8 to 32 and k is at most 6 on every block's first beat
    * - FilterPendingDisjoint, FilterSlotRange, FilterSequencedPending
      - the writer never completes a pixel in a pending slot, and the sequencer reads only pending slots
+   * - FilterReadSlotRange, FilterQueueSlotRange
+     - the sequencer and the buffer read only the three slots
    * - FilterBufferNoOverwrite, FilterBufferReadWritten
      - every buffered sample is read exactly once before it is overwritten (simulation only)
    * - FilterBufferNoCollision, FilterStoreNoCollision
@@ -330,6 +330,6 @@ Resources
 
 The filter has 48 multipliers: 24 of 16 x 28 bits in the projection pass, each of four partial products,
 and 24 of 28 x 36 bits in the subtraction pass, each of twelve partial products. The basis store takes twelve
-fakeregfile_64x64 macros. The flops in arrays are the ensemble buffer (3,072 bits), the slot coefficient
+fakeregfile_64x64 macros. The flops in arrays are the ensemble buffer (3 x 1,024 bits), the slot coefficient
 registers (3 x 432 bits), the working coefficients (432 bits), the registered rows (2 x 336 bits) and the
 output queue (16 x 76 bits).

@@ -524,7 +524,7 @@ wrote it in its header.
        write gaps and output ready, and a reset in mid-traffic
      - The bench's own integer formulas of the Filter chapter and the output rounding of the Interface chapter
      - Every filter beat and every output beat, the page release of every block, a done pulse with every last
-       beat, one saturation pulse for each saturated sample, the pixel latency of 20 cycles through the filter
+       beat, one saturation pulse for each saturated sample, the pixel latency of 17 cycles through the filter
        and 2 through the output stage, no input stall at a fixed N of 8, 16 and 32, the stall on a fall of N
        within the Filter chapter's bound, and that both c and y saturate at least once
    * - ``tb_ecf_model_selftest``

@@ -6,9 +6,9 @@ module tb_filter;
 
   localparam int Vectors = VectorsMax - 2;
   localparam int WatchdogCycles = 20000;
-  localparam int PixelLatency = 20;
+  localparam int PixelLatency = 17;
   localparam int OutputLatency = 2;
-  localparam int ProjectionLatency = 7;
+  localparam int ProjectionLatency = 6;
   localparam real VectorScale = 2.0 ** BasisFrac;
 
   typedef enum int {
