@@ -398,7 +398,7 @@ The solve time T(N, K, I) counts the edges from the one that writes a block's la
 publishes its basis, the edge on which ``publish_valid_o`` and ``publish_ready_i`` are both high, for a solver
 that is idle when the column is written, ``start_grant_i`` and ``publish_ready_i`` high and the page free.
 J(K) is the number of cycles from the one in which ``start_i`` of the Rayleigh-Ritz unit is high to the one in
-which its ``done_o`` is high, as the Rayleigh-Ritz chapter states it (189 cycles for K = 2 and 1,365 for
+which its ``done_o`` is high, as the Rayleigh-Ritz chapter states it (154 cycles for K = 2 and 1,897 for
 K = 7 and 8). The schedule is fixed and depends on no data. Cycle 0 is the first cycle of the solve, the one
 after the edge that writes the last column.
 
@@ -467,10 +467,10 @@ At the limits:
      - T(N, K, I)
      - Hold(N, K, I)
    * - 32, 8, 8
-     - 6,071 + J(8) = 7,436
+     - 6,071 + J(8) = 7,968
      - 5,913
    * - 8, 2, 1
-     - 160 + J(2) = 349
+     - 160 + J(2) = 314
      - 119
 
 T(32, 8, 8) must be at most 8,192 cycles, which leaves 2,121 cycles for J(8). The solver unit testbench

@@ -475,7 +475,7 @@ those of the table in Specified formats.
      - 99.61% (98.88% with margin)
      - ``ecf_n24_k7_fixed_warm``
    * - specified, four Jacobi sweeps
-     - 99.61%, every figure as with five
+     - 99.61%, every figure as specified
      - ``ecf_n24_k7_fixed_warm``
    * - Cn 8 bits wider than first, w 2^29, vectors s1.28, Q s1.30, c and σ s1.29
      - 99.72% (99.15% with margin)
@@ -499,7 +499,7 @@ those of the table in Specified formats.
      - 98.29%
      - ``ecf_n24_k7_fixed_warm``
    * - first, four Jacobi sweeps
-     - 87.77%, every figure as with five
+     - 87.77%, every figure as with the specified sweeps
      - ``ecf_n24_k7_fixed_warm``
 
 .. list-table:: First formats
@@ -561,7 +561,7 @@ those of the table in Specified formats.
 No single format of the first set meets the target when widened alone, and the smallest set tried that meets
 it is the specified one. With every format 2 bits wider still, the share within settles at 99.72% on
 ``ecf_random1``, where the output rounding of a small gain (g = 2) and the lowest coherences set the limit.
-Four Jacobi sweeps give the same results as five on these cases.
+Four Jacobi sweeps give the same results as the specified m + 3 on these cases.
 
 Findings
 --------

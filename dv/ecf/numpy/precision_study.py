@@ -3,6 +3,7 @@
 
 import argparse
 import math
+import multiprocessing
 import sys
 
 import numpy as np
@@ -94,7 +95,7 @@ def jacobi(h_upper, vectors, zero, trace_n, case, formats):
         re, im = upper[b][a]
         return re, -im
 
-    for _ in range(formats.sweeps * (even - 1)):
+    for _ in range(formats.sweep_count(even) * (even - 1)):
         rotations = []
         for i in range(pairs):
             p, r = 2 * i, 2 * i + 1
@@ -176,8 +177,8 @@ def jacobi(h_upper, vectors, zero, trace_n, case, formats):
 class Formats:
     """The block's formats, as specified by default, or changed for the study."""
 
-    def __init__(self, label="specified", wide=6, vector_frac=26, rotation_frac=27, q_frac=28, sweeps=5,
-                 conjugate=True, work_bits=27):
+    def __init__(self, label="specified", wide=6, vector_frac=26, rotation_frac=27, q_frac=28, sweeps=None,
+                 conjugate=True, work_bits=27, sweeps_above_pairs=3):
         self.label = label
         self.work_bits = work_bits
         self.wide = wide
@@ -185,7 +186,15 @@ class Formats:
         self.rotation_frac = rotation_frac
         self.q_frac = q_frac
         self.sweeps = sweeps
+        self.sweeps_above_pairs = sweeps_above_pairs
         self.conjugate = conjugate
+
+    def sweep_count(self, even):
+        """Sweeps for K' = even: K'/2 + 3 as specified, or one count for every K'."""
+        return even // 2 + self.sweeps_above_pairs if self.sweeps is None else self.sweeps
+
+    def schedule(self):
+        return f"m + {self.sweeps_above_pairs} sweeps" if self.sweeps is None else f"{self.sweeps} sweeps"
 
 
 # the formats first specified, which miss the same-algorithm target
@@ -366,12 +375,132 @@ VARIANTS = [
 ]
 
 
+# Rayleigh-Ritz convergence on random Hermitian matrices, against the rounding-level bound of the chapter
+MATRIX_KINDS = ["full", "spread", "deficient", "geometric", "clustered", "clustered spread", "near diagonal"]
+TRACE_LOW = 1 << 28
+
+# the 8 x 8 matrix of the Rayleigh-Ritz bench's seed 11, upper triangle by rows, 2^-6 of Cn
+SEED_11 = [
+    (5745516755, 0), (2186622373, 136524012), (-784350763, -558215822),
+    (-433264958, 1928044297), (1920461257, -420423368), (-514501958, 527495619),
+    (1284786096, 1580445754), (3169498645, 762240791), (1306092042, 0),
+    (-99625015, 207719296), (224790724, 283577333), (1410428694, -147553779),
+    (-581600809, 1336442492), (1017676135, 782541833), (1022648504, 338426090),
+    (1062398527, 0), (-341228692, -1354104726), (119707146, -316374920),
+    (894618348, -10225992), (-169028737, -578895178), (-243677114, 840841897),
+    (2309072189, 0), (67934200, 335164864), (-404844482, 204632988),
+    (722477795, -175934057), (-731532677, -696642314), (2171765138, 0),
+    (-1140604221, 2198358631), (1275020091, 944458323), (1111508467, 566477771),
+    (5476009053, 0), (217766788, -2259472665), (-864875755, 657874218),
+    (1657970504, 0), (601583540, -722204204), (3120401807, 0),
+]
+
+
+def random_unitary(rng, size, spread=None):
+    """Haar unitary, or one within about spread of the identity."""
+    a = rng.standard_normal((size, size)) + 1j * rng.standard_normal((size, size))
+    if spread is not None:
+        a = np.eye(size) + spread * a
+    q, r = np.linalg.qr(a)
+    return q * (np.diag(r) / np.abs(np.diag(r)))
+
+
+def random_hermitian(rng, vectors, kind):
+    """Upper triangle of a positive semidefinite H in 2^-6 of Cn, scaled as the solver scales it, and trace_n."""
+    if kind in ("full", "spread", "deficient"):
+        a = rng.standard_normal((vectors, vectors)) + 1j * rng.standard_normal((vectors, vectors))
+        weight = np.ones(vectors)
+        if kind == "spread":
+            weight = 10.0 ** (-rng.integers(0, 61, vectors) / 10.0)
+        if kind == "deficient":
+            weight[rng.integers(1, vectors):] = 0.0
+        m = (a * weight) @ a.conj().T
+    else:
+        u = random_unitary(rng, vectors, 10.0 ** -rng.uniform(0.5, 5.0) if kind == "near diagonal" else None)
+        if kind == "clustered":
+            # one or two clusters, each of relative width 10^-2 to 10^-7
+            level = 10.0 ** (-6.0 * rng.random(2))
+            values = level[rng.integers(0, 2, vectors)] * (1.0 + 10.0 ** -rng.uniform(2, 7) *
+                                                           rng.standard_normal(vectors))
+        else:
+            # spread over 60 dB, for "clustered spread" with a cluster of two or more at the top
+            values = 10.0 ** (-6.0 * np.sort(rng.random(vectors)))
+            if kind == "clustered spread":
+                size = rng.integers(2, vectors + 1)
+                values[:size] = values[0] * (1.0 + 10.0 ** -rng.uniform(1, 6) * rng.standard_normal(size))
+        m = (u * values) @ u.conj().T
+    scale = TRACE_LOW * 64.0 * (1.0 + rng.integers(0, 100) / 100.0) / np.trace(m).real
+    h = [[(0, 0)] * vectors for _ in range(vectors)]
+    for i in range(vectors):
+        for j in range(i, vectors):
+            h[i][j] = (sat(int(round(m[i, j].real * scale)), 38),
+                       0 if i == j else sat(int(round(m[i, j].imag * scale)), 38))
+    return h, min(max(rnd(sum(h[j][j][0] for j in range(vectors)), 6), TRACE_LOW), 2 * TRACE_LOW - 1)
+
+
+def diagonal_error(h, vectors, formats):
+    """Largest |(Q^H H Q)[a][b] - d(a, b) 64 RITZ_a| over the rounding level 2^-18 ||H||_F + 64, in Cn."""
+    case = dict(adaptive=0, rank=0, rank_min=0, rank_max=0, tau=0)
+    q_out, order, ritz, _, _ = jacobi(h, vectors, [False] * VECTORS_MAX, TRACE_LOW, case, formats)
+    full = np.zeros((vectors, vectors), dtype=complex)
+    for i in range(vectors):
+        for j in range(i, vectors):
+            full[i, j] = complex(*h[i][j]) / 64.0
+            full[j, i] = np.conj(full[i, j])
+    q = np.array([[complex(*q_out[i][j]) for j in range(vectors)] for i in range(vectors)]) / 2.0 ** formats.vector_frac
+    error = q.conj().T @ full @ q
+    for p in range(vectors):
+        error[order[p], order[p]] -= 64.0 * min(rnd(ritz[p], 6), 2 ** 24 - 1)
+    return float(np.abs(error).max()) / (2.0 ** -18 * np.linalg.norm(full) + 64.0)
+
+
+def matrix_errors(test):
+    vectors, matrices, formats = test
+    return [diagonal_error(h, vectors, formats) for h in matrices]
+
+
+def jacobi_study(count, seed, jobs):
+    """Worst diagonalization error by K and kind, as specified, with one sweep fewer and with five sweeps."""
+    schedules = [Formats(), Formats(sweeps_above_pairs=Formats().sweeps_above_pairs - 1), Formats(sweeps=5)]
+    rng = np.random.default_rng(seed)
+    values = iter(SEED_11)
+    tests = [(8, "seed 11", [[[next(values) if j >= i else (0, 0) for j in range(8)] for i in range(8)]])]
+    for vectors in range(2, VECTORS_MAX + 1):
+        for kind in MATRIX_KINDS:
+            tests.append((vectors, kind, [random_hermitian(rng, vectors, kind)[0] for _ in range(count)]))
+    with multiprocessing.Pool(jobs) as pool:
+        errors = pool.map(matrix_errors, [(v, m, f) for v, _, m in tests for f in schedules], chunksize=1)
+
+    print(f"Rayleigh-Ritz step, {count} matrices of each kind and K: largest error as a share of the rounding "
+          f"level, and how many are above it")
+    print(f"{'K':>2} {'kind':<17}" + "".join(f"{f.schedule():>16}" for f in schedules))
+    worst = [0.0] * len(schedules)
+    for t, (vectors, kind, _) in enumerate(tests):
+        line = f"{vectors:>2} {kind:<17}"
+        for n in range(len(schedules)):
+            group = errors[t * len(schedules) + n]
+            worst[n] = max(worst[n], max(group))
+            line += f"{max(group):>10.3f} ({sum(e > 1.0 for e in group):>3})"
+        print(line)
+    print("largest error: " + ", ".join(f"{w:.3f} with {f.schedule()}" for w, f in zip(worst, schedules)))
+    return worst[0] <= 1.0
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--seed", type=int, default=20261221)
     parser.add_argument("--random", type=int, default=4)
     parser.add_argument("--quick", action="store_true", help="the specified formats only")
+    parser.add_argument("--jacobi", type=int, metavar="COUNT",
+                        help="only the Rayleigh-Ritz step on COUNT random matrices of each kind and K")
+    parser.add_argument("--jobs", type=int, default=2, help="processes for --jacobi")
     args = parser.parse_args()
+
+    if args.jacobi:
+        if not jacobi_study(args.jacobi, args.seed, args.jobs):
+            print("the specified sweeps leave a matrix above the rounding level")
+            sys.exit(1)
+        return
 
     built = cases.build_cases(args.seed, args.random)
     print(f"{len(built)} cases, {sum(d['case']['pixels'] * d['case']['blocks'] for d in built)} pixels; "
