@@ -9,7 +9,7 @@ ECF_F := rtl/ecf.f
 ECF_TOP := cfi_ecf_top
 TEST_LISTS := dv/tests.list:$(RTL_F):$(TOP) dv/ecf/tests.list:$(ECF_F):$(ECF_TOP)
 
-.PHONY: ci lint test elab tables cases precision-study ecf-cases ecf-precision-study synth synth-cfi synth-ecf synth-ecf-units pnr atan-bound formal clean mutants
+.PHONY: ci lint test elab tables cases precision-study ecf-cases ecf-precision-study ecf-jacobi-study synth synth-cfi synth-ecf synth-ecf-units pnr atan-bound formal clean mutants
 
 ci: lint elab formal coverage mutants test
 
@@ -61,6 +61,10 @@ ecf-cases:
 
 ecf-precision-study:
 	python3 dv/ecf/numpy/precision_study.py
+
+# convergence of the Rayleigh-Ritz step's sweeps on random Hermitian matrices of every K
+ecf-jacobi-study:
+	python3 dv/ecf/numpy/precision_study.py --jacobi 200 --jobs $(or $(JOBS),2)
 
 # each unit of the eigenvector clutter filter synthesized alone, with a line of cells, area and slack per unit
 ECF_UNITS := cfi_ecf_ctrl cfi_ecf_ingest cfi_ecf_corner_turn cfi_ecf_correlator cfi_ecf_block_store \
