@@ -16,6 +16,8 @@ package cfi_ecf_tests_pkg;
   `include "cfi_ecf_test_zero.svh"
   `include "cfi_ecf_test_warm.svh"
   `include "cfi_ecf_test_corner.svh"
+  `include "cfi_ecf_test_reset_random.svh"
+  `include "cfi_ecf_test_illegal.svh"
 
   function automatic cfi_ecf_test_base create(string name);
     cfi_ecf_test_smoke smoke;
@@ -30,6 +32,8 @@ package cfi_ecf_tests_pkg;
     cfi_ecf_test_zero zero;
     cfi_ecf_test_warm warm;
     cfi_ecf_test_corner corner;
+    cfi_ecf_test_reset_random reset_random;
+    cfi_ecf_test_illegal illegal;
     case (name)
       "smoke": begin
         smoke = new();
@@ -78,6 +82,14 @@ package cfi_ecf_tests_pkg;
       "corner": begin
         corner = new();
         return corner;
+      end
+      "reset_random": begin
+        reset_random = new();
+        return reset_random;
+      end
+      "illegal": begin
+        illegal = new();
+        return illegal;
       end
       default: return null;
     endcase
