@@ -406,6 +406,41 @@ the long last frame and the all-zero block).
      - Warm blocks, N changed to 24 and back, then ENABLE cleared and set again
      - Warm starts only where N and K match, STATUS[6] clear while disabled
      -
+   * - ``ecf_reset_random_1``, ``_2``, ``_backpressure``
+     - Ten rounds of a random legal set (P·N ≤ 4,096) with random traffic, each ended by ``rst_ni`` at one of
+       five points: part way into a block at the input, while a complete block is read or solved before its
+       first output beat, part way through a block on the output with output ready at 15 to 60 %, inside an
+       APB transfer (in its setup phase, on the edge that ends it or in its access phase), and with a commit
+       pending or on the edge of its COMMIT write. Every point comes up once, the rest at random. Reset falls on
+       a clock edge or at any 100 ps step inside a cycle, is held for 1 to 24 cycles (one round in ten 40 to
+       300) and is released on an edge. A beat with random TUSER and an APB access are offered from the
+       releasing edge or one edge later. Traffic then resumes with the reset set, a new random set, or the
+       previous N and K in warm mode, sometimes after beats of the lost block without its block start.
+       ``_2`` adds 10 % input gaps, ``_backpressure`` runs with output ready at 40 %, long stalls and 20 %
+       input gaps.
+     - TREADY, TVALID, PREADY, PSLVERR and both interrupts low as reset falls and in every cycle of it. TREADY
+       low on the releasing edge and the beat taken on the edge after, the access without a wait state, a
+       transfer held across reset completing two edges after the release to its own address without PSLVERR.
+       Every register read back at the reset value of the register map and STRAY_BEATS at 1, STATUS[6] clear
+       once the new set is enabled, the beats without a block start stray, and every block accepted after a
+       reset through the model. Each of the five points reached at least once.
+     -
+   * - ``ecf_illegal_1``, ``_2``, ``_3``
+     - A random legal set and random traffic, then one illegal set of each kind in random order: N below 8 or
+       above 32, P below 64 or above 2,048, P·N above 16,384, K below 2 or above 8, K above N - 2, I of 0 or
+       above 16, k above K - 2 in fixed and in adaptive rank, k_max above K - 2, k_min above K - 2, and k_min
+       above k_max. Each is committed part way into a block, while disabled, with ENABLE and COMMIT in one
+       write, or by the shadow write that makes a pending legal request illegal. New legal sets are committed
+       between them, while enabled and while disabled, and a block shaped as the refused set sometimes follows.
+       ``_2`` runs with output ready at 60 %, long stalls and 20 % input gaps, ``_3`` with eight more
+       illegal sets and P·N up to 8,192.
+     - Every shadow and CONTROL write without PSLVERR. After each illegal request CONTROL[1] and STATUS[1]
+       read 0, IRQ_STATUS.CONFIG reads 1 and then 0 after its W1C, and the model's active set is the one the
+       test last committed. A request made illegal by a shadow write still reads pending in the cycle after
+       that write. Every block after a refusal framed and filtered with the set in force, through the model.
+       A legal request reads pending until its block start while enabled and is gone on the next edge while
+       disabled, with CONFIG clear.
+     -
 
 .. list-table:: Random start state, accuracy, model and units
    :header-rows: 1
@@ -416,8 +451,9 @@ the long last frame and the all-zero block).
      - Checks
      - Finding
    * - ``ecf_smoke_random_init``, ``ecf_random_5_random_init``, ``ecf_random_6_random_init``,
-       ``ecf_reset_random_init``
-     - The smoke, random and reset tests from a random start state (see Random start state)
+       ``ecf_reset_random_init``, ``ecf_reset_random_random_init``, ``ecf_reset_random_random_init_2``
+     - The smoke, random, reset and random reset tests from a random start state (see Random start state),
+       the last with output ready at 60 % and long stalls
      - As the tests they repeat
      -
    * - ``ecf_warm_reset_random_init``, ``_2``
@@ -572,6 +608,10 @@ at once if the design still starts unknown.
    * - ``ecf_reset_random_init``
      - ``cfi_ecf_top``
      - Reset values of every register from a random start
+   * - ``ecf_reset_random_random_init``, ``_2``
+     - ``cfi_ecf_top``
+     - Resets under random traffic from a random start, with the reset values and blocks of
+       ``ecf_reset_random_1``
    * - ``ecf_warm_reset_random_init``, ``_2``
      - ``cfi_ecf_top``
      - A block in warm mode after power-up and after a reset in mid-traffic starts from its start page, not
@@ -893,6 +933,7 @@ bookkeeping that is never built into the block. No cover bin is excluded.
      - Reason
    * - ``ecf_smoke_random_init``, ``ecf_random_5_random_init``, ``ecf_random_6_random_init``,
        ``ecf_reset_random_init``, ``ecf_warm_reset_random_init``, ``ecf_warm_reset_random_init_2``,
+       ``ecf_reset_random_random_init``, ``ecf_reset_random_random_init_2``,
        ``ecf_correlator_unit_random_init``, ``ecf_solver_unit_random_init``, ``ecf_filter_unit_random_init``
      - Verilator's random reset reaches the testbench as well as the design and has no form that starts the
        design alone
@@ -916,8 +957,11 @@ Not checked
 * When an ENABLE-low cycle falls inside a publication window, either start of the next block is accepted.
 * The orthogonality check of the scoreboard skips pixels on the rails, blocks with unwritten start words and
   blocks with two candidate results.
-* The random tests neither reset the block nor commit an illegal set. Illegal sets are committed only in
-  ``ecf_commit_refused``.
+* The random reset tests let at least one full round pass between two resets, so no reset falls in the
+  first cycles after another. The Interface chapter names the wait state only for a transfer whose setup
+  phase fell in reset. A transfer whose access phase is cut by reset is held to the same outcome, which
+  follows from PREADY rising on the first edge at which ``rst_ni`` is high.
+* The illegal-set tests never decide an illegal request on the edge of a block start.
 * The solver and Rayleigh-Ritz unit testbenches are not compared with the transaction-level model in the
   test list (see Unit testbenches).
 * The corner-turn proofs use shapes below the legal range and prove data order only to 24 cycles. The
