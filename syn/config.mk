@@ -28,8 +28,12 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY_LB_ADDON = 0.10
 
 # bank and line buffer macros of 20 x 167 um
-ifneq ($(filter $(DESIGN_NAME),cfi_corner_turn cfi_ecf_corner_turn cfi_ecf_block_store),)
+ifeq ($(DESIGN_NAME),cfi_corner_turn)
   export CORE_UTILIZATION = 55
+endif
+# sixteen of them, which fit one row of a core twice as wide as tall
+ifneq ($(filter $(DESIGN_NAME),cfi_ecf_corner_turn cfi_ecf_block_store),)
+  export CORE_ASPECT_RATIO = 0.5
 endif
 ifeq ($(DESIGN_NAME),cfi_postproc)
   export CORE_ASPECT_RATIO = 2
