@@ -11,7 +11,11 @@ TEST_LISTS := dv/tests.list:$(RTL_F):$(TOP) dv/ecf/tests.list:$(ECF_F):$(ECF_TOP
 
 .PHONY: ci lint test elab tables cases precision-study ecf-cases ecf-precision-study synth synth-cfi synth-ecf synth-ecf-units pnr atan-bound formal clean mutants
 
-ci: lint elab formal coverage mutants test
+# the long checks run side by side, each with its own build folder and a share of the cores, and the tests last
+CI_SHARE ?= 4
+ci: lint elab
+	JOBS=$(CI_SHARE) $(MAKE) -j --output-sync=target MUTANT_FLAGS='--jobs $(CI_SHARE)' formal coverage mutants
+	$(MAKE) test
 
 lint:
 	mkdir -p build
