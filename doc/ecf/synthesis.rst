@@ -57,11 +57,11 @@ Results
      -
      - +1,229
    * - ``cfi_ecf_filter``
-     - 127,508
-     - 24,799
-     - 22,574
+     - 129,803
+     - 19,652
+     - 22,248
      - 12 fakeregfile_64x64
-     - +25
+     - +379
    * - ``cfi_ecf_output``
      - 1,285
      - 200
@@ -69,9 +69,9 @@ Results
      -
      - +1,692
    * - Sum
-     - 1,807,934
-     - 234,092
-     - 362,268
+     - 1,810,229
+     - 228,945
+     - 361,942
      - 32 fakeram7_2048x39, 16 fakeregfile_64x64
      -
 
@@ -80,8 +80,10 @@ correlation matrix by 33-bit operands in twelve partial products of 11 x 31 bits
 store holds the exact upper triangle of C in flops. The correlator's flops are the 528 exact accumulators of
 the upper triangle.
 
-The filter's slack of +25 ps is that of the slowest adders that synthesis chose while they still met the
-clock, not the margin of the logic. Its widest path is a 38-bit add of the subtraction pass's adder tree.
+Synthesis sizes each adder to the time that its path leaves, so a unit's slack is the margin of its logic only
+where even the smallest adders meet the clock. The filter forms its sums of products in carry-save form and
+adds the two words in pieces of at most 25 bits, one piece a stage, and its slowest paths are the 17 x 9-bit
+partial products of the projection pass.
 
 Limits
 ------
