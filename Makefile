@@ -112,6 +112,7 @@ formal:
 	sby -f dv/formal/axi_writer.sby --prefix build/formal/axi_writer
 	sby -f dv/ecf/formal/corner_turn.sby --prefix build/formal/ecf_corner_turn
 	sby -f dv/ecf/formal/block_store.sby --prefix build/formal/ecf_block_store
+	sby -f dv/ecf/formal/ctrl.sby --prefix build/formal/ecf_ctrl
 
 .PHONY: coverage
 coverage:

@@ -378,6 +378,21 @@ module cfi_ecf_ctrl
     `CFI_ASSERT(HoldCountNoOverflow, hold |-> hold_count_q[p] != '1)
     `CFI_ASSERT(HoldCountNoUnderflow,
                 32'(drop) + 32'(release_page) <= 32'(hold_count_q[p]) + 32'(hold))
+
+    // a window write on the edge that lowers the count still finds the page in use
+    logic leave_ok;
+    assign leave_ok = !(basis_write && (window_page == 1'(p)) && (drop || release_page));
+    `CFI_ASSERT(BasisWriteNotAtRelease, leave_ok)
+
+`ifdef FORMAL
+    FormalHoldNoOverflow :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) (!hold || (hold_count_q[p] != '1)));
+    FormalHoldNoUnderflow :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     (32'(drop) + 32'(release_page) <= 32'(hold_count_q[p]) + 32'(hold)));
+    FormalBasisWriteNotAtRelease :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) (leave_ok));
+`endif
   end
 
   // start-basis store
@@ -552,8 +567,14 @@ module cfi_ecf_ctrl
   `CFI_COVER(CoverStopCancelled, stop_armed_q && enable_write && pwdata_i[CtrlEnableBit])
   `CFI_COVER(CoverPageHeldTwice, hold_count_q[0] > HoldW'(1))
 
-  // counters against the register table, from the port events and the access address
+  // counters and page races against the register table, in simulation and in the proof
 `ifndef SYNTHESIS
+  `define CFI_ECF_CTRL_CHECKS
+`elsif FORMAL
+  `define CFI_ECF_CTRL_CHECKS
+`endif
+
+`ifdef CFI_ECF_CTRL_CHECKS
   localparam logic [ApbAddrW-1:0] CounterReg[NumCounters] = '{
       RegBlocksDone,
       RegBlocksDropped,
@@ -562,14 +583,34 @@ module cfi_ecf_ctrl
   };
 
   logic past_valid_q;
+  logic basis_write_q;
+  logic basis_page_q;
+  logic hold_ok;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      past_valid_q <= 1'b0;
+      past_valid_q  <= 1'b0;
+      basis_write_q <= 1'b0;
+      basis_page_q  <= 1'b0;
     end else begin
-      past_valid_q <= 1'b1;
+      past_valid_q  <= 1'b1;
+      basis_write_q <= basis_write;
+      basis_page_q  <= window_page;
     end
   end
+
+  // the ingest holds a page one cycle after the block start that captures it, so a window write
+  // on the block start's edge must not have reached that page
+  assign hold_ok = !(basis_write_q && page_hold_i && (page_hold_page_i == basis_page_q));
+
+  `CFI_ASSERT(BasisWriteNotAtBlockStart, hold_ok)
+
+`ifdef FORMAL
+  FormalBasisWriteNotAtBlockStart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (hold_ok));
+  FormalBasisWriteOnlyFreePage :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!basis_write || !page_in_use[window_page]));
+`endif
 
   for (genvar c = 0; c < NumCounters; c++) begin : gen_counter_check
     logic addressed;
@@ -579,6 +620,11 @@ module cfi_ecf_ctrl
     logic past_clear_q;
     logic past_event_q;
     logic [CounterW-1:0] past_value_q;
+    logic cleared_ok;
+    logic counts_ok;
+    logic saturates_ok;
+    logic holds_ok;
+    logic read_ok;
 
     assign addressed = psel_i && penable_i && pready_o
                        && (paddr_i[ApbAddrW-1:2] == CounterReg[c][ApbAddrW-1:2]);
@@ -598,16 +644,46 @@ module cfi_ecf_ctrl
       end
     end
 
-    `CFI_ASSERT(CounterCleared, past_valid_q && past_clear_q |-> value == CounterW'(past_event_q))
-    `CFI_ASSERT(CounterCounts,
-                past_valid_q && !past_clear_q && past_event_q && (past_value_q != '1)
-                |-> value == past_value_q + 1'b1)
-    `CFI_ASSERT(CounterSaturates,
-                past_valid_q && !past_clear_q && (past_value_q == '1) |-> value == '1)
-    `CFI_ASSERT(CounterHolds,
-                past_valid_q && !past_clear_q && !past_event_q |-> value == past_value_q)
-    `CFI_ASSERT(CounterReadBack, port_read |-> prdata_o == value)
-  end
+    // a clear meeting an event leaves 1
+    assign cleared_ok = !past_valid_q || !past_clear_q || (value == CounterW'(past_event_q));
+    assign counts_ok = !past_valid_q || past_clear_q || !past_event_q || (past_value_q == '1)
+                       || (value == past_value_q + 1'b1);
+    assign saturates_ok = !past_valid_q || past_clear_q || (past_value_q != '1) || (value == '1);
+    assign holds_ok = !past_valid_q || past_clear_q || past_event_q || (value == past_value_q);
+    assign read_ok = !port_read || (prdata_o == value);
+
+    `CFI_ASSERT(CounterCleared, cleared_ok)
+    `CFI_ASSERT(CounterCounts, counts_ok)
+    `CFI_ASSERT(CounterSaturates, saturates_ok)
+    `CFI_ASSERT(CounterHolds, holds_ok)
+    `CFI_ASSERT(CounterReadBack, read_ok)
+
+`ifdef FORMAL
+    FormalCounterCleared :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) (cleared_ok));
+    FormalCounterCounts :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) (counts_ok));
+    FormalCounterSaturates :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) (saturates_ok));
+    FormalCounterHolds :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) (holds_ok));
+    FormalCounterReadBack :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) (read_ok));
+
+    // saturation and a clear meeting an event, reached from a free start
+    FormalCounterSaturateSeen :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) ((value == '1) && counter_event[c] && !port_clear));
+    FormalCounterClearSeen :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) ((value == '1) && counter_event[c] && port_clear));
 `endif
+  end
+
+`ifdef FORMAL
+  FormalApbDecodeAddress :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!access || (word_q == paddr_i[ApbAddrW-1:2])));
+`endif
+`endif
+
+  `undef CFI_ECF_CTRL_CHECKS
 
 endmodule

@@ -230,3 +230,48 @@ Each counter carries five assertions, stated from the event input and the APB ac
 the address clears the counter, or sets it to 1 when the event comes on the same edge. An event adds exactly one
 below 0xFFFFFFFF and leaves 0xFFFFFFFF unchanged. Without a write or an event the counter holds, and a read of
 the address returns it.
+
+Two assertions cover the page races from the unit's own inputs. A window write never reaches the store on an
+edge that lowers that page's count by a drop or a release, and never on the edge before a hold of that page
+arrives, which is the edge of the block start that captures it.
+
+Formal proof
+------------
+
+``dv/ecf/formal/ctrl.sby`` runs SymbiYosys on the control unit and the ingest together, connected as in the top.
+Reset is applied in the first cycle. The APB master is free within the protocol (an access phase follows its
+setup phase with the same address and direction), and so are the input stream with any TUSER pattern and gaps,
+the corner turn's write grant, the done and saturation events and the solver's store reads. The solver's
+releases are free, except that a page is released only while a complete block that captured it has not been
+released yet, and a block start is offered only while fewer than six complete blocks wait, which keeps the
+counts in range as the pipeline does. The store is replaced by a model whose read data are free, because no
+property depends on its contents.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Engine
+     - Properties
+   * - prove
+     - k-induction, depth 3, unbounded
+     - The counter assertions above for all four counters. The page rule of the interface chapter at the APB
+       port: a window write is refused whenever a block holds its page, counted from the edge that accepts the
+       block start, through the edge after the beat that drops it (or the second edge after the write that
+       clears ENABLE) or through the edge of its release, and a write to a page that no block holds and no set
+       names goes through. The three races by name (a write on the block start's edge, on a release, on the
+       edge after a dropping beat), the two page-race assertions and the count assertions of the unit, and the
+       invariants that close the induction (the unit's count equals the port rule's count less a hold still in
+       the ingest's register, and every held block is open, complete or being dropped)
+   * - races
+     - cover, depth 20
+     - A window write on a block start's edge, a write refused on the edge after a dropping beat while no set
+       names the page, and a write that goes through on the second edge after a dropping beat
+   * - counters
+     - cover, depth 4, from any start state
+     - Each counter at 0xFFFFFFFF meets an event, with and without a clearing write
+
+The release race is not reached by the races task, because a block completes only after at least 512 beats, far
+beyond its depth. The prove task covers it for every trace. Every property of the unit itself is also a concurrent
+assertion of the RTL, run in every simulation. The properties that span the two units are stated at their
+ports and run in the proof only. In simulation the testbench model checks the page rule at the ports.

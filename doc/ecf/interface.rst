@@ -406,8 +406,10 @@ Requests meeting in one cycle
      - The capture counts, so the write is refused
    * - Start-basis write and the release of that page
      - The page is still in use in the access phase, so the write is refused
-   * - Start-basis write in the two cycles after the beat that drops a block holding that page
-     - The page may still be in use, so the write can be refused
+   * - Start-basis write on the edge that accepts the beat that drops a block holding that page, or on the
+       next edge
+     - The dropped block still holds the page, so the write is refused. From the second edge after that beat
+       the dropped block no longer holds it.
    * - Start-basis access and a read of the store by the eigen solver
      - The APB access goes first and the solver's read waits
 
@@ -419,10 +421,13 @@ divided by 2^14). A block uses vectors 0 to K-1 of its start page and elements 0
 readable and writable. Each of ``pstrb_i[3:0]`` writes its byte. The store contents are not reset: they are
 undefined after power-up and kept through ``rst_ni``.
 
-A page is in use while any block that captured it as its start page has been accepted and has neither been
-dropped nor had its basis published, while ENABLE is 1 and the active set names it, and while ENABLE is 1 and
-a commit request is pending whose shadow set names it. A write to a page in use is refused: ``pslverr_o`` is
-set, the store is unchanged, and IRQ_STATUS.BASIS is set. A read of a page in use completes normally.
+A page is in use while a block holds it, while ENABLE is 1 and the active set names it, and while ENABLE is 1
+and a commit request is pending whose shadow set names it. A block holds its start page from the edge that
+accepts its block start. A complete block holds it up to and including the edge that publishes its basis. A
+block dropped by a beat holds it up to and including the edge after the one that accepts that beat, and a block
+dropped by a write that clears ENABLE holds it up to and including the second edge after the one that completes
+the write. A write to a page in use is refused: ``pslverr_o`` is set, the store is unchanged, and
+IRQ_STATUS.BASIS is set. A read of a page in use completes normally.
 STATUS[3] and STATUS[4] show which pages are in use.
 
 Warm start

@@ -1,0 +1,39 @@
+[tasks]
+prove
+races
+counters
+
+[options]
+prove: mode prove
+prove: depth 3
+races: mode cover
+races: depth 20
+counters: mode cover
+counters: depth 4
+
+[engines]
+smtbmc yices
+
+[script]
+prove: read_slang -DFORMAL -I . cfi_ecf_pkg.sv cfi_ecf_ctrl_start_free.sv cfi_ecf_ctrl.sv cfi_ecf_ingest.sv cfi_ecf_ctrl_formal.sv --top cfi_ecf_ctrl_formal
+races: read_slang -DFORMAL -I . cfi_ecf_pkg.sv cfi_ecf_ctrl_start_free.sv cfi_ecf_ctrl.sv cfi_ecf_ingest.sv cfi_ecf_ctrl_formal.sv --top cfi_ecf_ctrl_formal
+counters: read_slang -DFORMAL -DCFI_FORMAL_FREE_START -I . cfi_ecf_pkg.sv cfi_ecf_ctrl_start_free.sv cfi_ecf_ctrl.sv cfi_ecf_ingest.sv cfi_ecf_ctrl_formal.sv --top cfi_ecf_ctrl_formal
+prep -top cfi_ecf_ctrl_formal
+techmap t:$shiftx
+setundef -anyseq
+prove: select -assert-count 41 t:$check r:FLAVOR=assert %i
+prove: chformal -cover -remove
+races: chformal -assert -remove
+races: chformal -cover -remove */c:*Seen
+races: select -assert-count 3 t:$check r:FLAVOR=cover %i
+counters: chformal -assert -remove
+counters: chformal -cover -remove t:$check r:FLAVOR=cover %i */c:*Seen %d
+counters: select -assert-count 8 t:$check r:FLAVOR=cover %i
+
+[files]
+rtl/cfi_assert.svh
+rtl/cfi_ecf_pkg.sv
+rtl/cfi_ecf_ctrl.sv
+rtl/cfi_ecf_ingest.sv
+dv/ecf/formal/cfi_ecf_ctrl_start_free.sv
+dv/ecf/formal/cfi_ecf_ctrl_formal.sv
