@@ -125,7 +125,9 @@ A read is issued in cycle r, the bank's port register holds it in cycle r+1, the
 a six-entry output queue at the end of cycle r+3 and is offered on ``m_valid_o`` from cycle r+4. A credit
 counter of reads issued and not yet taken stops the reader before the output queue could overflow, so no read
 is lost under backpressure. Six entries cover the four-cycle round trip and the spare credit that the write
-grant relies on.
+grant relies on. The queue's 3-bit pointers wrap after entry 5, so the lint of synthesis warns that a read could
+pass the last entry. No pointer ever reaches 6 or 7, which the FIFO's own assertion checks in every simulation and
+the order task of the proof below proves.
 
 The block's configuration does not travel through the read pipeline. It is pushed into a two-entry
 configuration queue when the block's first read is issued and popped when its ``block_last`` beat is taken.
@@ -204,12 +206,25 @@ meets.
      - cover, depth 24
      - The last beat of the second block leaves by step 19 and that of the third block by step 23, so the
        data task sees three blocks written and read back to back with both handovers
+   * - order
+     - k-induction, depth 2, unbounded
+     - Every beat leaves with the tag of the read that produced it, each read of the k-th block started carries
+       the tag of the k-th block released, and no beat is lost or added between the read and the output.
+       The invariants that close the induction state the tag of every word below the length of each released
+       bank and below the ingest's write front in the bank being written, the reader's address walk, the tags
+       in the read pipeline and the output queue, the output queue's pointers (below 6) and the descriptor
+       queue in release order. The properties of the prove task are taken as assumptions here.
 
 Every sample is written with the index of its block among all block starts (a tag counted modulo 16), and the
-harness keeps the tags of the released blocks in release order. The data task therefore checks the order of
-blocks and not the order of samples within a block. A mutant that skips the write of a cut-short block start, so
-that a dropped block's first sample stays in the bank, fails the data task at step 13. The data task is bounded, so it covers
-every input sequence of 24 cycles from reset, which the reach task shows to be enough for three blocks of four
-samples, or for fewer blocks mixed with drops and stray beats. An unbounded proof of the data task by PDR did not
-converge within 25 minutes and is not run. Every property of the prove task is also a concurrent assertion of
-the RTL with the same meaning, run in every simulation, and the testbench scoreboard checks the data itself.
+harness keeps the tags of the released blocks in release order. The data and order tasks therefore check the
+order of blocks and not the order of samples within a block. A mutant that skips the write of a cut-short block
+start, so that a dropped block's first sample stays in the bank, fails the data task at step 13 and the order
+task. The data task is bounded, so it covers every input sequence of 24 cycles from reset, which the reach task
+shows to be enough for three blocks of four samples, or for fewer blocks mixed with drops and stray beats. The
+order task states the same block order for every trace, as seen at the read and the output, while the data task
+also checks it against the harness's count of blocks output. An unbounded proof of the data task by PDR did not
+converge within 25 minutes and is not run. The order task leans on the prove task: a fault that breaks one of the
+prove task's properties can pass the order task and is caught by the prove task. Every property of the prove task
+is also a concurrent assertion of the RTL with the same meaning, run in every simulation. The order task's
+properties are about the harness's tags and are not run in simulation, where the testbench scoreboard checks the
+data itself.

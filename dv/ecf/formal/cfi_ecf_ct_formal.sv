@@ -91,6 +91,7 @@ module cfi_ecf_ct_formal
                           && s_axis_tuser_i[TuserBlockBit];
   assign s_axis_tdata = 32'(starts_q + TagW'(block_start_in));
   assign take_first = m_valid && m_ready_i && m_beat.mark.block_first;
+  assign beat_tag = TagW'(m_beat.iq);
 
   // the tags of released blocks in release order, and the tag of the block being read out
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -170,7 +171,6 @@ module cfi_ecf_ct_formal
 `ifdef CFI_FORMAL_DATA
   // write ordering seen in the data: every sample of a block read carries the tag of the block
   // released in that place, so no dropped or stale data and no block out of order reaches the output
-  assign beat_tag = TagW'(m_beat.iq);
   assign expected_tag = m_beat.mark.block_first ? released_tag_q[released_rd_q] : block_tag_q;
 
   FormalBlockData :
@@ -189,8 +189,298 @@ module cfi_ecf_ct_formal
   cover property (@(posedge clk_i) disable iff (!rst_ni)
                   (m_valid && m_ready_i && m_beat.mark.block_last && (read_blocks_q == TagW'(3))));
 `else
-  assign beat_tag = '0;
   assign expected_tag = '0;
+`endif
+
+`ifdef CFI_FORMAL_ORDER
+  // unbounded order: each read carries the tag of the block started in its place in release order,
+  // and every beat leaves with the tag of its read
+  localparam int unsigned Banks = 2;
+  localparam int unsigned OutDepth = 6;
+  localparam int unsigned RingDepth = 4;
+  localparam int unsigned LenW = 5;
+
+  logic ct_release;
+  logic ct_bank;
+  logic [TagW-1:0] write_tag;
+  logic [TagW-1:0] bank_tag_q[Banks];
+  logic [LenW-1:0] bank_len_q[Banks];
+  logic [TagW-1:0] ring_q[RingDepth];
+  logic [1:0] ring_wr_q;
+  logic [1:0] ring_rd_q;
+  logic [TagW-1:0] active_tag_q;
+  logic ct_start;
+  logic ct_read;
+  logic [TagW-1:0] issue_tag;
+  logic [TagW-1:0] pipe_tag_q[3];
+  logic [TagW-1:0] out_tag_q[OutDepth];
+  logic out_push;
+  logic out_pop;
+  logic [2:0] pipe_valid_q;
+  logic [2:0] out_wr_q;
+  logic [2:0] out_rd_q;
+  logic [2:0] out_count_q;
+
+  assign ct_release = write && write_release;
+  assign ct_bank = u_corner_turn.write_bank_q;
+  assign write_tag = TagW'(write_data);
+  assign ct_start = u_corner_turn.start_block;
+  assign ct_read = u_corner_turn.read;
+  assign issue_tag = ct_start ? ring_q[ring_rd_q] : active_tag_q;
+  assign out_push = pipe_valid_q[2];
+  assign out_pop = m_valid && m_ready_i;
+
+  // reads in flight and the output queue, kept apart from the unit's own
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pipe_valid_q <= '0;
+      out_wr_q <= '0;
+      out_rd_q <= '0;
+      out_count_q <= '0;
+    end else begin
+      pipe_valid_q <= {pipe_valid_q[1:0], ct_read};
+      if (out_push) begin
+        out_wr_q <= (out_wr_q == 3'(OutDepth - 1)) ? '0 : out_wr_q + 1'b1;
+      end
+      if (out_pop) begin
+        out_rd_q <= (out_rd_q == 3'(OutDepth - 1)) ? '0 : out_rd_q + 1'b1;
+      end
+      out_count_q <= out_count_q + 3'(out_push) - 3'(out_pop);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ring_wr_q <= '0;
+      ring_rd_q <= '0;
+    end else begin
+      if (ct_release) begin
+        ring_wr_q <= ring_wr_q + 1'b1;
+      end
+      if (ct_start) begin
+        ring_rd_q <= ring_rd_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ct_release) begin
+      bank_tag_q[ct_bank] <= write_tag;
+      bank_len_q[ct_bank] <= LenW'(desc.cfg.pixels * desc.cfg.frames);
+      ring_q[ring_wr_q]   <= write_tag;
+    end
+    if (ct_start) begin
+      active_tag_q <= ring_q[ring_rd_q];
+    end
+    pipe_tag_q[0] <= issue_tag;
+    pipe_tag_q[1] <= pipe_tag_q[0];
+    pipe_tag_q[2] <= pipe_tag_q[1];
+    if (out_push) begin
+      out_tag_q[out_wr_q] <= pipe_tag_q[2];
+    end
+  end
+
+  FormalBeatCount :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (m_valid == (out_count_q != '0)));
+  FormalBeatTag :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!m_valid || (beat_tag == out_tag_q[out_rd_q])));
+
+  // the block read next is the oldest released, and its bank holds its tag
+  logic [1:0] ring_count;
+  logic [31:0] queue_count;
+  logic queue_rd;
+
+  assign ring_count = ring_wr_q - ring_rd_q;
+  assign queue_count = 32'(u_corner_turn.u_queue.count_q);
+  assign queue_rd = u_corner_turn.u_queue.rd_ptr_q;
+
+  cfi_ecf_desc_t queue_entry[2];
+
+  assign queue_entry[0] = cfi_ecf_desc_t'(u_corner_turn.u_queue.entry_q[queue_rd]);
+  assign queue_entry[1] = cfi_ecf_desc_t'(u_corner_turn.u_queue.entry_q[!queue_rd]);
+
+  FormalQueuePointers :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   ((queue_count <= 2) && (u_corner_turn.u_queue.wr_ptr_q == (queue_rd ^ queue_count[0]))));
+  FormalRingCount :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (32'(ring_count) == queue_count));
+  FormalQueueTag0 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   ((queue_count < 1) || (bank_tag_q[queue_entry[0].bank] == ring_q[ring_rd_q])));
+  FormalQueueTag1 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   ((queue_count < 2) || (bank_tag_q[queue_entry[1].bank] == ring_q[ring_rd_q + 1'b1])));
+  FormalQueueLen0 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   ((queue_count < 1) || (32'(bank_len_q[queue_entry[0].bank])
+                    == 32'(queue_entry[0].cfg.pixels) * 32'(queue_entry[0].cfg.frames))));
+  FormalQueueLen1 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   ((queue_count < 2) || (32'(bank_len_q[queue_entry[1].bank])
+                    == 32'(queue_entry[1].cfg.pixels) * 32'(queue_entry[1].cfg.frames))));
+  FormalQueueShape0 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   ((queue_count < 1) || ((queue_entry[0].cfg.pixels != '0)
+                    && (queue_entry[0].cfg.frames >= FramesW'(2))
+                    && (32'(queue_entry[0].cfg.pixels) * 32'(queue_entry[0].cfg.frames) <= 12))));
+  FormalQueueShape1 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   ((queue_count < 2) || ((queue_entry[1].cfg.pixels != '0)
+                    && (queue_entry[1].cfg.frames >= FramesW'(2))
+                    && (32'(queue_entry[1].cfg.pixels) * 32'(queue_entry[1].cfg.frames) <= 12))));
+  FormalActiveTag :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (!u_corner_turn.active_q || (bank_tag_q[u_corner_turn.read_bank_q] == active_tag_q)));
+
+  // the reader's walk stays inside its block
+  logic [31:0] walk_pixels;
+  logic [31:0] walk_frames;
+
+  assign walk_pixels = 32'(u_corner_turn.stride_q);
+  assign walk_frames = 32'(u_corner_turn.frame_last_q) + 1;
+
+  FormalWalk :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (!u_corner_turn.active_q
+                    || ((32'(bank_len_q[u_corner_turn.read_bank_q]) == walk_pixels * walk_frames)
+                        && (32'(u_corner_turn.pixel_last_q) + 1 == walk_pixels)
+                        && (32'(u_corner_turn.frame_penult_q) + 1 == 32'(u_corner_turn.frame_last_q))
+                        && (u_corner_turn.frame_last_q != '0)
+                        && (u_corner_turn.pixel_base_q == BankAddrW'(u_corner_turn.pixel_q))
+                        && (32'(u_corner_turn.addr_q) == 32'(u_corner_turn.frame_q) * walk_pixels + 32'(u_corner_turn.pixel_q))
+                        && (u_corner_turn.frame_q <= u_corner_turn.frame_last_q)
+                        && (u_corner_turn.pixel_q <= u_corner_turn.pixel_last_q)
+                        && (walk_pixels * walk_frames <= 12))));
+
+  // bank contents: a released bank holds its tag below its length, and the bank being written holds the
+  // open block's tag below the ingest's write front, counting the write in the bank's port register
+  logic [TagW-1:0] mem_tag[Banks][BankDepth];
+  logic [31:0] front;
+  logic writing;
+
+  for (genvar b = 0; b < Banks; b++) begin : gen_mem_tag
+    for (genvar a = 0; a < BankDepth; a++) begin : gen_word
+      assign mem_tag[b][a] = TagW'(u_corner_turn.gen_bank[b].u_bank.gen_flops.mem_q[a]);
+    end
+  end
+
+  assign writing = u_ingest.open_q || u_ingest.write_release_q;
+  assign front   = 32'(u_ingest.addr_q) - 32'(u_ingest.write_q);
+
+  FormalIngestBank :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (u_ingest.bank_q == (u_corner_turn.write_bank_q ^ u_ingest.write_release_q)));
+  FormalIngestWrite :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (!(writing && u_ingest.write_q)
+                    || ((32'(u_ingest.write_addr_q) + 1 == 32'(u_ingest.addr_q)) && (TagW'(u_ingest.write_data_q) == starts_q))));
+  FormalIngestFront :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (!u_ingest.open_q || ((32'(u_ingest.addr_q) <= 12) && (u_ingest.addr_q != '0))));
+  FormalActiveShape :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   ((active_cfg_q.pixels >= PixelsW'(2)) && (active_cfg_q.frames >= FramesW'(2))
+                    && (32'(active_cfg_q.pixels) * 32'(active_cfg_q.frames) <= 12)));
+  FormalIngestShape :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (!writing
+                    || ((u_ingest.cfg_q.frames >= FramesW'(2)) && (u_ingest.cfg_q.pixels >= PixelsW'(2))
+                        && (32'(u_ingest.cfg_q.pixels) * 32'(u_ingest.cfg_q.frames) <= 12))));
+  FormalIngestWalk :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (!u_ingest.open_q
+                    || ((32'(u_ingest.pixel_last_q) + 1 == 32'(u_ingest.cfg_q.pixels))
+                        && (32'(u_ingest.frame_last_q) + 1 == 32'(u_ingest.cfg_q.frames))
+                        && (u_ingest.pixel_q <= u_ingest.pixel_last_q)
+                        && (u_ingest.frame_q <= u_ingest.frame_last_q)
+                        && (u_ingest.frame_due_q == (u_ingest.pixel_q == '0))
+                        && (32'(u_ingest.addr_q)
+                            == 32'(u_ingest.frame_q) * 32'(u_ingest.cfg_q.pixels) + 32'(u_ingest.pixel_q)))));
+  FormalReleaseFront :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (!u_ingest.write_release_q || (32'(u_ingest.addr_q) == 32'(desc.cfg.pixels) * 32'(desc.cfg.frames))));
+
+  for (genvar b = 0; b < Banks; b++) begin : gen_bank_check
+    logic port_write;
+    logic [31:0] port_addr;
+    logic [TagW-1:0] port_tag;
+
+    assign port_write = u_corner_turn.port_req_q[b] && u_corner_turn.port_we_q[b];
+    assign port_addr  = 32'(u_corner_turn.port_addr_q[b]);
+    assign port_tag   = TagW'(u_corner_turn.port_wdata_q);
+
+    for (genvar a = 0; a < BankDepth; a++) begin : gen_word_check
+      logic pending;
+      logic [TagW-1:0] word_tag;
+
+      assign pending  = port_write && (port_addr == a);
+      assign word_tag = pending ? port_tag : mem_tag[b][a];
+
+      FormalReleasedWord :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       (!u_corner_turn.readable_q[b] || (a >= 32'(bank_len_q[b])) || (word_tag == bank_tag_q[b])));
+      FormalWrittenWord :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       (!(writing && (u_corner_turn.write_bank_q == 1'(b))) || (a >= front) || (word_tag == starts_q)));
+    end
+  end
+
+  // the read pipeline and the output queue carry the tags of their reads
+  logic [TagW-1:0] stage0_word;
+  logic [TagW-1:0] stage1_word;
+
+  always_comb begin
+    stage0_word = '0;
+    stage1_word = '0;
+    for (int b = 0; b < Banks; b++) begin
+      if (u_corner_turn.pipe_bank_q[0] == 1'(b)) begin
+        stage0_word = mem_tag[b][u_corner_turn.port_addr_q[b]];
+      end
+      if (u_corner_turn.pipe_bank_q[1] == 1'(b)) begin
+        stage1_word = TagW'(u_corner_turn.bank_rdata[b]);
+      end
+    end
+  end
+
+  FormalPipeValid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (pipe_valid_q == u_corner_turn.pipe_valid_q));
+  FormalStage0 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (!pipe_valid_q[0]
+                    || ((stage0_word == pipe_tag_q[0]) && u_corner_turn.port_req_q[u_corner_turn.pipe_bank_q[0]]
+                        && !u_corner_turn.port_we_q[u_corner_turn.pipe_bank_q[0]])));
+  FormalStage1 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!pipe_valid_q[1] || (stage1_word == pipe_tag_q[1])));
+  FormalStage2 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (!pipe_valid_q[2] || (TagW'(u_corner_turn.read_data_q) == pipe_tag_q[2])));
+  FormalIssueInBlock :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (!ct_read || (32'(u_corner_turn.read_addr) < 32'(bank_len_q[u_corner_turn.read_bank]))));
+
+  logic [31:0] out_count;
+  logic [31:0] out_rd;
+
+  assign out_count = 32'(u_corner_turn.u_out.count_q);
+  assign out_rd = 32'(u_corner_turn.u_out.rd_ptr_q);
+
+  FormalOutPointers :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   ((out_count <= OutDepth) && (out_count == 32'(out_count_q))
+                    && (out_rd == 32'(out_rd_q)) && (u_corner_turn.u_out.wr_ptr_q == out_wr_q)
+                    && (32'(out_wr_q) == (out_rd + out_count) % OutDepth)));
+
+  // the six-entry output queue's pointers never pass its last entry
+  FormalOutIndexInRange :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   ((u_corner_turn.u_out.rd_ptr_q < 3'(OutDepth)) && (u_corner_turn.u_out.wr_ptr_q < 3'(OutDepth))));
+
+  for (genvar i = 0; i < OutDepth; i++) begin : gen_out_check
+    FormalOutEntry :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     (((i + OutDepth - out_rd) % OutDepth >= out_count)
+                      || (TagW'(u_corner_turn.u_out.entry_q[i]) == out_tag_q[i])));
+  end
 `endif
 
 endmodule
