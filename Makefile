@@ -128,7 +128,7 @@ atan-bound:
 	python3 dv/numpy/atan_bound.py
 
 # one target a proof, so that make -j runs them side by side
-FORMAL_PROOFS := corner_turn ctrl_counters axi_writer ecf_corner_turn ecf_block_store
+FORMAL_PROOFS := corner_turn ctrl_counters axi_writer ecf_corner_turn ecf_block_store ecf_ctrl
 formal: $(addprefix formal-,$(FORMAL_PROOFS))
 
 formal-ecf_%:
