@@ -192,6 +192,8 @@ module cfi_ecf_filter
   // One memory of exactly one pixel for each slot, so that no address can pass the end of the buffer. A
   // read of a slot out of range gets zero and is flagged by the assertions below.
   logic [SlotW-1:0] buffer_read_slot_q;
+  logic [Slots-1:0] slot_read;
+  logic [Slots-1:0] slot_write;
   cfi_ecf_iq_t slot_read_data[Slots];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -203,16 +205,20 @@ module cfi_ecf_filter
   end
 
   for (genvar slot = 0; slot < Slots; slot++) begin : gen_buffer
+    assign slot_read[slot] = buffer_read && (sub_q[0].slot == SlotW'(slot));
+    assign slot_write[slot] = buffer_write_q
+                              && (buffer_write_addr_q[BufferAddrW-1:FrameIdxW] == SlotW'(slot));
+
     cfi_sram_1r1w #(
         .Depth(FramesMax),
         .Width($bits(cfi_ecf_iq_t))
     ) u_buffer (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
-        .read_i      (buffer_read && sub_q[0].slot == SlotW'(slot)),
+        .read_i      (slot_read[slot]),
         .read_addr_i (sub_q[0].index),
         .read_data_o (slot_read_data[slot]),
-        .write_i     (buffer_write_q && buffer_write_addr_q[BufferAddrW-1:FrameIdxW] == SlotW'(slot)),
+        .write_i     (slot_write[slot]),
         .write_addr_i(buffer_write_addr_q[FrameIdxW-1:0]),
         .write_data_i(buffer_write_data_q),
         .write_mask_i('1)

@@ -21,9 +21,12 @@ module cfi_ecf_flt_csa #(
   endfunction
 
   function automatic int unsigned level_count();
+    int unsigned count;
     int unsigned levels;
+    count  = Inputs;
     levels = 0;
-    while (count_after(levels) > 2) begin
+    while (count > 2) begin
+      count = 2 * (count / 3) + count % 3;
       levels++;
     end
     return levels;
@@ -58,7 +61,8 @@ module cfi_ecf_flt_csa #(
       end
       for (int unsigned rest = 0; rest < 2; rest++) begin
         if (rest < count_after(level) % 3) begin
-          level_word[level+1][2*(count_after(level)/3)+rest] = level_word[level][3*(count_after(level)/3)+rest];
+          level_word[level+1][2*(count_after(level)/3)+rest] =
+              level_word[level][3*(count_after(level)/3)+rest];
         end
       end
     end

@@ -12,9 +12,9 @@ module cfi_ecf_flt_mult #(
     localparam int unsigned PiecesB = (WidthB + PieceB - 1) / PieceB,
     localparam int unsigned PartW   = PieceA + PieceB + 2
 ) (
-    input  logic                                           clk_i,
-    input  logic signed [ WidthA-1:0]                      a_i,
-    input  logic signed [ WidthB-1:0]                      b_i,
+    input  logic                                              clk_i,
+    input  logic signed [ WidthA-1:0]                         a_i,
+    input  logic signed [ WidthB-1:0]                         b_i,
     output logic        [PiecesA-1:0][PiecesB-1:0][PartW-1:0] part_o
 );
 

@@ -48,8 +48,8 @@ module cfi_ecf_flt_proj
   } meta_t;
 
   typedef struct packed {
-    logic [CarryHighW-1:0] sum;
-    logic [CarryHighW-1:0] carry;
+    logic [CarryHighW-1:0] upper_sum;
+    logic [CarryHighW-1:0] upper_carry;
     logic carry_in;
     logic [LowKeepW-1:0] low;
   } join_low_t;
@@ -90,9 +90,9 @@ module cfi_ecf_flt_proj
   end
 
   // products, and accumulators in carry-save form, the rounding half added on the first sample
-  word_t acc_re_sum_q[Vectors];
+  word_t acc_re_sum_q  [Vectors];
   word_t acc_re_carry_q[Vectors];
-  word_t acc_im_sum_q[Vectors];
+  word_t acc_im_sum_q  [Vectors];
   word_t acc_im_carry_q[Vectors];
 
   for (genvar j = 0; j < Vectors; j++) begin : gen_vector
@@ -198,9 +198,9 @@ module cfi_ecf_flt_proj
 
     always_ff @(posedge clk_i) begin
       if (valid_q[PartStage]) begin
-        acc_re_sum_q[j] <= re_sum;
+        acc_re_sum_q[j]   <= re_sum;
         acc_re_carry_q[j] <= re_carry;
-        acc_im_sum_q[j] <= im_sum;
+        acc_im_sum_q[j]   <= im_sum;
         acc_im_carry_q[j] <= im_carry;
       end
     end
@@ -209,18 +209,18 @@ module cfi_ecf_flt_proj
   // floor((P + 2^9) / 2^10), the two words added in two short pieces, one a stage
   function automatic join_low_t join_low(word_t sum, word_t carry);
     logic [CarryLowW:0] low;
+    join_low_t joined;
     low = {1'b0, sum[CarryLowW-1:0]} + {1'b0, carry[CarryLowW-1:0]};
-    return '{
-        sum: sum[SumW-1:CarryLowW],
-        carry: carry[SumW-1:CarryLowW],
-        carry_in: low[CarryLowW],
-        low: low[CarryLowW-1:RoundShift]
-    };
+    joined.upper_sum = sum[SumW-1:CarryLowW];
+    joined.upper_carry = carry[SumW-1:CarryLowW];
+    joined.carry_in = low[CarryLowW];
+    joined.low = low[CarryLowW-1:RoundShift];
+    return joined;
   endfunction
 
   function automatic logic signed [JoinW-1:0] join_high(join_low_t low);
     logic [CarryHighW-1:0] high;
-    high = low.sum + low.carry + CarryHighW'(low.carry_in);
+    high = low.upper_sum + low.upper_carry + CarryHighW'(low.carry_in);
     return {high, low.low};
   endfunction
 

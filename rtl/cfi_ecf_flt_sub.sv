@@ -68,9 +68,9 @@ module cfi_ecf_flt_sub
   end
 
   // products and their carry-save sums for each vector
-  word_t vector_re_sum_q[Vectors];
+  word_t vector_re_sum_q  [Vectors];
   word_t vector_re_carry_q[Vectors];
-  word_t vector_im_sum_q[Vectors];
+  word_t vector_im_sum_q  [Vectors];
   word_t vector_im_carry_q[Vectors];
 
   for (genvar j = 0; j < Vectors; j++) begin : gen_vector
@@ -173,9 +173,9 @@ module cfi_ecf_flt_sub
     );
 
     always_ff @(posedge clk_i) begin
-      vector_re_sum_q[j] <= re_sum;
+      vector_re_sum_q[j]   <= re_sum;
       vector_re_carry_q[j] <= re_carry;
-      vector_im_sum_q[j] <= im_sum;
+      vector_im_sum_q[j]   <= im_sum;
       vector_im_carry_q[j] <= im_carry;
     end
   end
@@ -194,15 +194,15 @@ module cfi_ecf_flt_sub
 
   always_comb begin
     for (int j = 0; j < Vectors; j++) begin
-      total_re_words[2*j] = vector_re_sum_q[j];
+      total_re_words[2*j]   = vector_re_sum_q[j];
       total_re_words[2*j+1] = vector_re_carry_q[j];
-      total_im_words[2*j] = vector_im_sum_q[j];
+      total_im_words[2*j]   = vector_im_sum_q[j];
       total_im_words[2*j+1] = vector_im_carry_q[j];
     end
-    total_re_words[2*Vectors] = (word_t'($signed(x_q[XDelay].i)) << SampleShift)
-                              | constant_word(Vectors * Parts);
-    total_im_words[2*Vectors] = (word_t'($signed(x_q[XDelay].q)) << SampleShift)
-                              | constant_word(2 * Vectors * Parts);
+    total_re_words[2*Vectors] = (word_t'($signed(x_q[XDelay].i)) << SampleShift) |
+        constant_word(Vectors * Parts);
+    total_im_words[2*Vectors] = (word_t'($signed(x_q[XDelay].q)) << SampleShift) |
+        constant_word(2 * Vectors * Parts);
   end
 
   cfi_ecf_flt_csa #(
@@ -232,39 +232,43 @@ module cfi_ecf_flt_sub
 
   // floor(S / 2^30), the two words added in three short pieces, one a stage
   typedef struct packed {
-    logic [CarryHighW+CarryMidW-1:0] sum;
-    logic [CarryHighW+CarryMidW-1:0] carry;
+    logic [CarryHighW+CarryMidW-1:0] upper_sum;
+    logic [CarryHighW+CarryMidW-1:0] upper_carry;
     logic carry_in;
   } join_low_t;
 
   typedef struct packed {
-    logic [CarryHighW-1:0] sum;
-    logic [CarryHighW-1:0] carry;
+    logic [CarryHighW-1:0] upper_sum;
+    logic [CarryHighW-1:0] upper_carry;
     logic carry_in;
     logic [MidKeepW-1:0] mid;
   } join_mid_t;
 
   function automatic join_low_t join_low(word_t sum, word_t carry);
     logic [CarryLowW:0] low;
+    join_low_t joined;
     low = {1'b0, sum[CarryLowW-1:0]} + {1'b0, carry[CarryLowW-1:0]};
-    return '{sum: sum[SumW-1:CarryLowW], carry: carry[SumW-1:CarryLowW], carry_in: low[CarryLowW]};
+    joined.upper_sum = sum[SumW-1:CarryLowW];
+    joined.upper_carry = carry[SumW-1:CarryLowW];
+    joined.carry_in = low[CarryLowW];
+    return joined;
   endfunction
 
   function automatic join_mid_t join_mid(join_low_t low);
     logic [CarryMidW:0] mid;
-    mid = {1'b0, low.sum[CarryMidW-1:0]} + {1'b0, low.carry[CarryMidW-1:0]}
+    join_mid_t joined;
+    mid = {1'b0, low.upper_sum[CarryMidW-1:0]} + {1'b0, low.upper_carry[CarryMidW-1:0]}
           + (CarryMidW + 1)'(low.carry_in);
-    return '{
-        sum: low.sum[CarryHighW+CarryMidW-1:CarryMidW],
-        carry: low.carry[CarryHighW+CarryMidW-1:CarryMidW],
-        carry_in: mid[CarryMidW],
-        mid: mid[CarryMidW-1:CarryMidW-MidKeepW]
-    };
+    joined.upper_sum = low.upper_sum[CarryHighW+CarryMidW-1:CarryMidW];
+    joined.upper_carry = low.upper_carry[CarryHighW+CarryMidW-1:CarryMidW];
+    joined.carry_in = mid[CarryMidW];
+    joined.mid = mid[CarryMidW-1:CarryMidW-MidKeepW];
+    return joined;
   endfunction
 
   function automatic logic signed [JoinedW-1:0] join_high(join_mid_t mid);
     logic [CarryHighW-1:0] high;
-    high = mid.sum + mid.carry + CarryHighW'(mid.carry_in);
+    high = mid.upper_sum + mid.upper_carry + CarryHighW'(mid.carry_in);
     return {high, mid.mid};
   endfunction
 
