@@ -5,14 +5,16 @@ set top cfi_ecf_top
 set list rtl/ecf.f
 file mkdir $out
 
-# Each unit, and the solver's lane and Jacobi unit, is kept and built once at the clock of the constraints. The
-# flat block under -goal speed frees the period and maps the 32 solver lanes one by one.
+# Each unit, the solver's lane and the Jacobi unit are kept and each is built once, for the clock of the
+# constraints. Flat under -goal speed the block had no end in sight: that goal frees the period, and a flat
+# design maps every copy of a repeated module in place. SYNTH_ECF_EFFORT and SYNTH_ECF_BORDERS (a borders file of
+# an earlier run) are for trials only.
 set units {u_ctrl u_ingest u_corner_turn u_correlator u_block_store u_solver u_filter u_output}
 set kept {
   cfi_ecf_ctrl cfi_ecf_ingest cfi_ecf_corner_turn cfi_ecf_correlator cfi_ecf_block_store cfi_ecf_solver
   cfi_ecf_filter cfi_ecf_output cfi_ecf_sv_lane cfi_ecf_jacobi
 }
-set effort [expr {[info exists ::env(SYNTH_ECF_EFFORT)] ? $::env(SYNTH_ECF_EFFORT) : "medium"}]
+set effort [expr {[info exists ::env(SYNTH_ECF_EFFORT)] ? $::env(SYNTH_ECF_EFFORT) : "high"}]
 
 source [file join [file dirname [info script]] synth_read.tcl]
 cfi_read_design $top $threads 0 $list {
@@ -63,7 +65,7 @@ foreach unit $units {
   set unit_report [open $out/units.rpt a]
   puts $unit_report "unit $unit, [llength $ends] ends"
   close $unit_report
-  report_checks -path_delay max -to $ends -format end >> $out/units.rpt
+  report_checks -path_delay max -to $ends >> $out/units.rpt
   set between_report [open $out/between.rpt a]
   puts $between_report "into $unit"
   close $between_report

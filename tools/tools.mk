@@ -6,4 +6,4 @@ RUN_TESTS ?= bash tools/run_tests.sh
 ELAB ?= bash tools/elab.sh
 SYNTH_RUN ?= gatesyn tools/synth.tcl
 SYNTH_UNIT_RUN ?= gatesyn tools/synth_unit.tcl
-SYNTH_ECF_RUN ?= gatesyn tools/synth_ecf.tcl
+SYNTH_ECF_RUN ?= bash tools/synth_ecf.sh
