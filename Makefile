@@ -54,16 +54,12 @@ synth-cfi:
 # the eigenvector clutter filter with its units kept, on 4 threads, timed as one netlist; fails on a missed clock
 ECF_SYNTH_OUT := build/synth_ecf
 synth-ecf:
-	mkdir -p $(ECF_SYNTH_OUT)
-	start=$$(date +%s); \
-	$(SYNTH_ECF_RUN) $(ECF_SYNTH_OUT) 4 > $(ECF_SYNTH_OUT)/synth.log 2>&1 \
-	  || { tail -20 $(ECF_SYNTH_OUT)/synth.log; exit 1; }; \
-	echo "wall time $$(( $$(date +%s) - start )) s"
-	cat $(ECF_SYNTH_OUT)/results.rpt $(ECF_SYNTH_OUT)/area.rpt $(ECF_SYNTH_OUT)/memories.rpt
-	cat $(ECF_SYNTH_OUT)/units.rpt
+	$(SYNTH_ECF_RUN) $(ECF_SYNTH_OUT) 4 || { tail -20 $(ECF_SYNTH_OUT)/synth.log; exit 1; }
+	cat $(ECF_SYNTH_OUT)/summary.rpt $(ECF_SYNTH_OUT)/results.rpt $(ECF_SYNTH_OUT)/memories.rpt
+	grep -E '^(unit|Endpoint)' $(ECF_SYNTH_OUT)/units.rpt
 	slack=$$(awk '$$1 == "worst" {print $$3; exit}' $(ECF_SYNTH_OUT)/timing.rpt); \
 	[ -n "$$slack" ] || { echo "no worst slack in $(ECF_SYNTH_OUT)/timing.rpt"; exit 1; }; \
-	echo "worst setup slack $$slack ps, $$(grep -c '^Endpoint' $(ECF_SYNTH_OUT)/timing.rpt || true) failing endpoints"; \
+	echo "worst setup slack $$slack ps, $$(grep -c '^Endpoint' $(ECF_SYNTH_OUT)/timing.rpt || true) failing endpoints listed"; \
 	if awk -v slack=$$slack 'BEGIN {exit !(slack < 0)}'; then echo "cfi_ecf_top misses the clock"; exit 1; fi
 
 cases:
