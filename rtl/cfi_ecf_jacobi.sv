@@ -26,7 +26,7 @@ module cfi_ecf_jacobi
     output logic         [     RankW-1:0]                                 rank_o
 );
 
-  localparam int unsigned Sweeps = 5;
+  localparam int unsigned SweepsAbovePairs = 3;
   localparam int unsigned Pairs = VectorsMax / 2;
   localparam int unsigned PairW = $clog2(Pairs);
   localparam int unsigned Entries = VectorsMax * (VectorsMax + 1) / 2;
@@ -192,10 +192,18 @@ module cfi_ecf_jacobi
 
   localparam block_table_t BlockTable = block_table();
 
-  // five sweeps of K' - 1 rounds, and m(m+1)/2 + m^2 blocks a round
-  localparam logic [Pairs-1:0][RoundW-1:0] Rounds = {
-    RoundW'(Sweeps * 7), RoundW'(Sweeps * 5), RoundW'(Sweeps * 3), RoundW'(Sweeps * 1)
-  };
+  // m + 3 sweeps of K' - 1 rounds for m pairs, because larger matrices need more sweeps to converge
+  function automatic logic [Pairs-1:0][RoundW-1:0] round_table();
+    logic [Pairs-1:0][RoundW-1:0] table_value;
+    for (int unsigned pairs = 1; pairs <= Pairs; pairs++) begin
+      table_value[pairs-1] = RoundW'((pairs + SweepsAbovePairs) * (2 * pairs - 1));
+    end
+    return table_value;
+  endfunction
+
+  localparam logic [Pairs-1:0][RoundW-1:0] Rounds = round_table();
+
+  // m(m+1)/2 + m^2 blocks a round
   localparam logic [Pairs-1:0][BlockIdxW-1:0] BlockLast = {
     BlockIdxW'(25), BlockIdxW'(14), BlockIdxW'(6), BlockIdxW'(1)
   };
