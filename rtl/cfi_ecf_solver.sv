@@ -385,7 +385,6 @@ module cfi_ecf_solver
         .rst_ni     (rst_ni),
         .op1_i      (op_q[1]),
         .op2_i      (op_q[2]),
-        .op3_i      (op_q[3]),
         .op4_i      (op_q[4]),
         .op5_i      (op_q[5]),
         .op7_i      (op_q[7]),

@@ -10,7 +10,6 @@ module cfi_ecf_sv_lane
     input  logic                               rst_ni,
     input  cfi_ecf_sv_op_t                     op1_i,
     input  cfi_ecf_sv_op_t                     op2_i,
-    input  cfi_ecf_sv_op_t                     op3_i,
     input  cfi_ecf_sv_op_t                     op4_i,
     input  cfi_ecf_sv_op_t                     op5_i,
     input  cfi_ecf_sv_op_t                     op7_i,
@@ -147,19 +146,51 @@ module cfi_ecf_sv_lane
     end
   end
 
+  // decodes of stages 2 and 3 are registered in the lane a cycle early, so that no solver flop drives the
+  // selects and enables of every lane
+  logic part_load_q;
+  logic cn_use_q;
+  logic prod_load_q;
+  logic conj_a_q;
+  logic conj_b_q;
+  logic lower;
+
+  // lanes below the diagonal read the conjugate of the stored entry
+  if (Lane == 0) begin : gen_first
+    assign lower = 1'b0;
+  end else begin : gen_other
+    assign lower = op2_i.row < LaneIdxW'(Lane);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      part_load_q <= 1'b0;
+      cn_use_q <= 1'b0;
+      prod_load_q <= 1'b0;
+      conj_a_q <= 1'b0;
+      conj_b_q <= 1'b0;
+    end else begin
+      part_load_q <= op1_i.kind != OpNone;
+      cn_use_q <= op1_i.kind == OpProd;
+      prod_load_q <= op2_i.kind != OpNone;
+      conj_a_q <= ((op2_i.kind == OpProd) && lower) || (op2_i.kind == OpHDot);
+      conj_b_q <= (op2_i.kind == OpDot) || (op2_i.kind == OpNorm);
+    end
+  end
+
   // partial products
   cfi_ecf_sv_opa_t a_use;
 
   always_comb begin
     a_use = a_q;
-    if (op2_i.kind == OpProd) begin
+    if (cn_use_q) begin
       a_use.re = OpAW'(cn_i.re);
       a_use.im = OpAW'(cn_i.im);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (op2_i.kind != OpNone) begin
+    if (part_load_q) begin
       rr_q <= partial(a_use.re, b_q.re);
       ii_q <= partial(a_use.im, b_q.im);
       ri_q <= partial(a_use.re, b_q.im);
@@ -168,32 +199,19 @@ module cfi_ecf_sv_lane
   end
 
   // complex product, with a conjugated A or B operand
-  logic conj_a;
-  logic conj_b;
-  logic lower;
   logic signed [ProdW-1:0] re_d;
   logic signed [ProdW-1:0] im_d;
 
-  // lanes below the diagonal read the conjugate of the stored entry
-  if (Lane == 0) begin : gen_first
-    assign lower = 1'b0;
-  end else begin : gen_other
-    assign lower = op3_i.row < LaneIdxW'(Lane);
-  end
-
-  assign conj_a = ((op3_i.kind == OpProd) && lower) || (op3_i.kind == OpHDot);
-  assign conj_b = (op3_i.kind == OpDot) || (op3_i.kind == OpNorm);
-
   // the slices and the two real products meet in one carry-save sum
   always_comb begin
-    if (conj_a || conj_b) begin
+    if (conj_a_q || conj_b_q) begin
       re_d = ProdW'(join_parts(rr_q)) + ProdW'(join_parts(ii_q));
     end else begin
       re_d = ProdW'(join_parts(rr_q)) - ProdW'(join_parts(ii_q));
     end
-    if (conj_b) begin
+    if (conj_b_q) begin
       im_d = ProdW'(join_parts(ir_q)) - ProdW'(join_parts(ri_q));
-    end else if (conj_a) begin
+    end else if (conj_a_q) begin
       im_d = ProdW'(join_parts(ri_q)) - ProdW'(join_parts(ir_q));
     end else begin
       im_d = ProdW'(join_parts(ri_q)) + ProdW'(join_parts(ir_q));
@@ -201,7 +219,7 @@ module cfi_ecf_sv_lane
   end
 
   always_ff @(posedge clk_i) begin
-    if (op3_i.kind != OpNone) begin
+    if (prod_load_q) begin
       prod_q.re <= re_d;
       prod_q.im <= im_d;
     end
@@ -325,7 +343,7 @@ module cfi_ecf_sv_lane
 
   logic unused_op;
 
-  assign unused_op = ^{op1_i, op2_i, op3_i, op4_i, op5_i, op7_i};
+  assign unused_op = ^{op1_i, op2_i, op4_i, op5_i, op7_i};
   assign v_row_o   = v_q;
   assign w_row_o   = w_q;
 
