@@ -494,7 +494,8 @@ module cfi_ecf_jacobi
                   )],
                   h_re_q[issue_bank][entry(2*p+u, 2*q+v)]
                 };
-              end else if (p == q) begin
+              end else begin
+                // the lower entry of a diagonal block, the only block entry below the diagonal
                 issue_data[u][v] = {
                   h_conj_q[issue_bank][entry(
                     2*p, 2*p+1

@@ -126,7 +126,6 @@ module cfi_ecf_rank
           state_q <= Idle;
           done_o  <= 1'b1;
         end
-        default: state_q <= Idle;
       endcase
     end
   end

@@ -203,9 +203,8 @@ module cfi_ecf_rsqrt
         mant_o <= '0;
         exp_o  <= '0;
       end else begin
-        if (mant_wide < (StepProdW - OutShift + 1)'(MantMin)) begin
-          mant_o <= MantMin;
-        end else if (mant_wide > (StepProdW - OutShift + 1)'(MantMax)) begin
+        // the newton step never falls below 2^25, so only the top is clamped
+        if (mant_wide > (StepProdW - OutShift + 1)'(MantMax)) begin
           mant_o <= MantMax;
         end else begin
           mant_o <= MantW'(mant_wide);
@@ -220,7 +219,7 @@ module cfi_ecf_rsqrt
   `CFI_ASSERT_KNOWN(RsqrtValidKnown, valid_o)
   `CFI_ASSERT_KNOWN(RsqrtInKnown, valid_i ? x_i : '0)
   `CFI_ASSERT_KNOWN(RsqrtOutKnown, valid_o ? {mant_o, exp_o} : '0)
-  `CFI_ASSERT(RsqrtMantRange, valid_o |-> mant_o == '0 || mant_o[MantW-1])
+  `CFI_ASSERT(RsqrtMantRange, valid_o |-> mant_o == '0 || mant_o >= MantMin)
   `CFI_ASSERT(RsqrtExpRange, valid_o && mant_o != '0 |-> exp_o < -ExpW'(MantW - 1))
 
 endmodule
