@@ -378,11 +378,10 @@ module cfi_ecf_solver
 
   // lanes
   for (genvar t = 0; t < Lanes; t++) begin : gen_lane
-    cfi_ecf_sv_lane #(
-        .Lane(t)
-    ) u_lane (
+    cfi_ecf_sv_lane u_lane (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
+        .lane_i     (LaneIdxW'(t)),
         .op1_i      (op_q[1]),
         .op2_i      (op_q[2]),
         .op4_i      (op_q[4]),

@@ -3,11 +3,10 @@
 module cfi_ecf_sv_lane
   import cfi_ecf_pkg::*;
   import cfi_ecf_sv_pkg::*;
-#(
-    parameter int unsigned Lane = 0
-) (
+(
     input  logic                               clk_i,
     input  logic                               rst_ni,
+    input  logic              [  LaneIdxW-1:0] lane_i,
     input  cfi_ecf_sv_op_t                     op1_i,
     input  cfi_ecf_sv_op_t                     op2_i,
     input  cfi_ecf_sv_op_t                     op4_i,
@@ -155,12 +154,9 @@ module cfi_ecf_sv_lane
   logic conj_b_q;
   logic lower;
 
-  // lanes below the diagonal read the conjugate of the stored entry
-  if (Lane == 0) begin : gen_first
-    assign lower = 1'b0;
-  end else begin : gen_other
-    assign lower = op2_i.row < LaneIdxW'(Lane);
-  end
+  // lanes below the diagonal read the conjugate of the stored entry, and the lane index is a port so that
+  // synthesis builds one lane for all of them
+  assign lower = op2_i.row < lane_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
