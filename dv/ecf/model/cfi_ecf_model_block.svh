@@ -22,7 +22,8 @@ class cfi_ecf_exp_block;
   logic [StartRowW-1:0] start_rows[FramesMax];
   bit start_known;
 
-  // edges of its last input beat, its first and last output beats (-1 until seen)
+  // edges of its block start, its last input beat, its first and last output beats (-1 until seen)
+  longint open_cycle;
   longint complete_cycle;
   longint first_out_cycle;
   longint last_out_cycle;
@@ -37,6 +38,7 @@ class cfi_ecf_exp_block;
     this.index = index;
     this.cfg = cfg;
     this.complete_cycle = complete_cycle;
+    open_cycle = complete_cycle;
     first_out_cycle = -1;
     last_out_cycle = -1;
     computed = 0;
@@ -49,25 +51,10 @@ class cfi_ecf_exp_block;
     return int'(cfg.frames) * int'(cfg.pixels);
   endfunction
 
-  // Jacobi time J(K) of the Rayleigh-Ritz unit
-  static function longint jacobi_time(int vectors);
-    if (vectors <= 2) return 189;
-    if (vectors <= 4) return 572;
-    if (vectors <= 6) return 974;
-    return 1365;
-  endfunction
-
   // Earliest edge of the publication: the corner turn reads the block after its last beat at one sample a
   // cycle, the last column is written after that, and the solve takes at least T(N, K, I) from that edge.
   function longint publish_earliest();
-    longint frames;
-    longint vectors;
-    longint iteration;
-    frames = longint'(cfg.frames);
-    vectors = longint'(cfg.vectors);
-    iteration = vectors * frames + (vectors * vectors + 113 * vectors - 74) / 2;
-    return complete_cycle + beats_total() + 2 * frames + 27 + longint'(cfg.iters) * iteration +
-        vectors * frames + vectors * (vectors + 1) / 2 + vectors * vectors + jacobi_time(int'(vectors));
+    return complete_cycle + beats_total() + cfi_ecf_timing::solve_of(cfg);
   endfunction
 
   // the beat expected at position, from the first candidate

@@ -7,6 +7,7 @@ package cfi_ecf_model_pkg;
   typedef bit signed [WideW-1:0] cfi_ecf_wide_t;
 
   `include "cfi_ecf_model_types.svh"
+  `include "cfi_ecf_model_timing.svh"
   `include "cfi_ecf_model_rsqrt.svh"
   `include "cfi_ecf_model_ritz.svh"
   `include "cfi_ecf_model_solver.svh"

@@ -361,6 +361,41 @@ class cfi_ecf_model_selftest;
     expect_read("count of the clearing edge", RegStrayBeats, 1);
   endfunction
 
+  // the solve-time table of the eigen solver chapter and J(K) of the Rayleigh-Ritz chapter
+  static function void timing_cases();
+    int jacobi[9];
+    jacobi = '{0, 0, 189, 572, 572, 974, 974, 1365, 1365};
+    for (int k = VectorsMin; k <= VectorsMax; k++)
+      check_int($sformatf("J(%0d)", k), cfi_ecf_timing::jacobi_time(k), jacobi[k]);
+    check_int("T(32, 8, 8)", cfi_ecf_timing::solve_time(32, 8, 8), 7436);
+    check_int("Hold(32, 8, 8)", cfi_ecf_timing::hold_time(32, 8, 8), 5913);
+    check_int("T(8, 2, 1)", cfi_ecf_timing::solve_time(8, 2, 1), 349);
+    check_int("Hold(8, 2, 1)", cfi_ecf_timing::hold_time(8, 2, 1), 119);
+  endfunction
+
+  // a dropped block's start page, after a write clearing ENABLE on edge w and after a block start on edge a
+  // that drops it and applies the other page
+  static function void drop_page_case();
+    model = new(4);
+    now = 0;
+    tick();
+    load_start();
+    configure(8, 64, 4, 2, 2);
+    void'(write(RegControl, 32'h1));
+    send_block(3, 64, 1);
+    void'(write(RegControl, 32'h0));
+    for (int d = 1; d <= 3; d++)
+      check_int($sformatf("page 0 on edge w + %0d", d), model.page_in_use(0, now + d), d <= 2);
+    void'(write(RegControl, 32'h1));
+    send_block(3, 64, 2);
+    void'(write(RegStart, 32'h100));
+    void'(write(RegControl, 32'h3));
+    beat(1, 0, 5, 5);
+    check_int("page 1 applied by the block start", int'(model.active.start_page), 1);
+    for (int d = 0; d <= 2; d++)
+      check_int($sformatf("page 0 on edge a + %0d", d), model.page_in_use(0, now + d), d <= 1);
+  endfunction
+
   static function void register_cases();
     cfi_ecf_read_t answer;
     model = new(4);
@@ -757,6 +792,8 @@ class cfi_ecf_model_selftest;
     count_cases();
     register_cases();
     framing_cases();
+    timing_cases();
+    drop_page_case();
     zero_block_case();
     saturation_case();
     warm_case();

@@ -6,6 +6,11 @@ class cfi_ecf_model;
   // cycles within which counters, interrupt status, STATUS[2] and STATUS[5] follow their port event
   int lag;
 
+  // edges after a drop on which the dropped block still holds its start page: after the beat that drops
+  // it, or after the write that clears ENABLE
+  localparam int BeatDropEdges = 1;
+  localparam int EnableDropEdges = 2;
+
   cfi_ecf_model_regs regs;
 
   // control
@@ -31,7 +36,8 @@ class cfi_ecf_model;
   cfi_ecf_exp_block building;
   int blocks_opened;
   int blocks_completed;
-  longint drop_until[Pages];
+  longint drop_edge[Pages];
+  int drop_edges[Pages];
 
   // ENABLE low intervals since reset: cleared on edge low_from[i], set again on edge low_to[i] (-1 while low)
   longint low_from[$];
@@ -88,7 +94,10 @@ class cfi_ecf_model;
     building = null;
     blocks_opened = 0;
     blocks_completed = 0;
-    foreach (drop_until[p]) drop_until[p] = -1000;
+    foreach (drop_edge[p]) begin
+      drop_edge[p] = -1000;
+      drop_edges[p] = 0;
+    end
     low_from.delete();
     low_to.delete();
     low_from.push_back(cycle);
@@ -193,7 +202,8 @@ class cfi_ecf_model;
   function void drop_block(cfi_ecf_event_e kind);
     counters[CountDropped].event_at(cycle);
     irq_bits[IrqDropped].event_at(cycle);
-    drop_until[building.cfg.start_page] = cycle + lag;
+    drop_edge[building.cfg.start_page] = cycle;
+    drop_edges[building.cfg.start_page] = kind == EcfEventEnableDrop ? EnableDropEdges : BeatDropEdges;
     note(kind, position);
     if (verbose) $display("ecf model: block %0d dropped at beat %0d", building.index, position);
     open = 0;
@@ -272,8 +282,7 @@ class cfi_ecf_model;
     if (enable && int'(active.start_page) == page) return 1;
     if (enable && pending && int'(regs.cfg().start_page) == page) return 1;
     if (open && int'(building.cfg.start_page) == page) return 1;
-    if (edge_cycle == drop_until[page] - lag) return 1;
-    if (edge_cycle <= drop_until[page]) result = -1;
+    if (edge_cycle >= drop_edge[page] && edge_cycle <= drop_edge[page] + drop_edges[page]) return 1;
 
     // a complete block holds its page limit_edge its basis is published, which is after the corner turn has
     // read the block and before its first output beat
