@@ -57,8 +57,10 @@ plusargs (``+test``, ``+case``, shapes such as ``+frames`` and ``+pixels``, ``+g
        against the block's own configuration, checks every output pixel for orthogonality to the vectors that
        the model published for its block, and reports what is left over at the end.
    * - Timing class
-     - T(N, K, I) and Hold(N, K, I) of the Eigen solver chapter with J(K) of the Rayleigh-Ritz chapter, the
-       steady-state stall T - P·N and the latency bound S + T + N + 64.
+     - T(N, K, I) and Hold(N, K, I) of the Eigen solver chapter with J(K) of the Rayleigh-Ritz chapter, taken
+       from the model, the steady-state stall T - P·N and the latency bound S + T + N + 64.
+   * - Input ready check
+     - Checks ``s_axis_tready_o`` on every edge against the two rules of Input ready below.
    * - Coverage collector
      - The cover groups of the test plan (see Cover points).
    * - DUT wrapper
@@ -106,7 +108,9 @@ The model ``cfi_ecf_model`` holds the shadow registers, the active set and the c
 framing check, the start-basis store with a record of which bytes have been written since power-up, the
 counters and interrupt status, the STOPPED report and the warm-valid flag. For each accepted beat it opens,
 fills, drops or discards a block exactly as the Interface chapter's framing table describes, and it keeps every
-complete block with its captured configuration and start page until its last beat has left.
+complete block with its captured configuration and start page until its last beat has left. A dropped block
+holds its start page on exactly the edges that the Interface chapter states for a drop by a beat and for a drop
+by clearing ENABLE.
 
 The numeric chain is bit-exact and follows the arithmetic chapters: the exact correlation sums and trace of the
 Correlator chapter, the normalization, iterations, Gram-Schmidt passes, floor, reciprocal square root, products
@@ -142,6 +146,26 @@ the rails, for a block whose start page was not fully written, and for a block w
 still open (see below). The test's summary line prints how many pixels were checked and skipped and the
 closest approach to the bound.
 
+Input ready
+~~~~~~~~~~~
+
+The input ready check applies two rules of the Interface chapter (Throughput and latency) on every edge out
+of reset, each decided from the model's state before that edge:
+
+* Within a block ``s_axis_tready_o`` is high. The rule covers every edge after the one that accepts a block
+  start, up to and including the one that accepts the block's last beat, or the edge that drops the block.
+  It holds in every test, whatever the configuration and the output ready.
+* In steady state ``s_axis_tready_o`` is high, whether a beat is offered or not. Steady state holds on an edge
+  when every block accepted and not yet fully output (the open one included), the active set and a legal
+  pending set all have the same N, P and K, each has T(N, K, I) ≤ P·N, and ``m_axis_tready_i`` has been high
+  on every edge since the oldest of those blocks was accepted, this edge included. With no block in the
+  pipeline only the sets count. A change of N, P or K therefore ends steady state until every block of the
+  old shape has left, which leaves out the commit stall that the Interface chapter allows, and an output stall
+  ends it until every block accepted before the stall has left.
+
+Each test prints how many edges each rule covered. The throughput tests with T(N, K, I) ≤ P·N fail when the
+steady-state rule did not cover every edge from their first accepted beat to their last.
+
 Windows left open by the specification
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -168,9 +192,6 @@ window, a counter is compared with a range and a bit is masked.
        Both pins are left unchecked for two cycles after an IRQ_ENABLE write.
    * - STOPPED when ENABLE is set again
      - A stop report due within eight cycles before ENABLE was set again may or may not land.
-   * - Start page after a dropped block
-     - In use on the edge of the dropping beat, open for the eight edges after it. The Interface chapter
-       names two cycles, so this window is wider than the specification needs.
    * - Start page held by a complete block
      - In use until the earliest edge on which its basis can be published (the edge of its last beat plus
        P·N plus T(N, K, I)), and open from then until its first output beat is taken.
@@ -235,12 +256,20 @@ the long last frame and the all-zero block).
        ``_n16_p256_i8``, ``ecf_throughput_random_1`` to ``_3``
      - Back-to-back blocks of one set with T(N, K, I) ≤ P·N (the random lines draw such a set over the full
        range), no gaps, output always ready
-     - TREADY never low while a beat is offered
+     - TREADY never low while a beat is offered, and the steady-state rule of Input ready on every edge from
+       the first beat to the last
      -
-   * - ``ecf_throughput_n16_p256_i16``, ``_n8_p128_i16``, ``_small_stall``, ``_random_stall``
+   * - ``ecf_throughput_solve_equals_block``, ``_n8``
+     - Five and eight back-to-back blocks of a set with T(N, K, I) = P·N exactly, output always ready. The test
+       searches N, K and I from N = 16, K = 6 (N = 8, K = 4 in ``_n8``) with the model's T(N, K, I) until
+       T is a multiple of N and P = T / N is legal, so the set follows the formula.
+     - As above, and every output beat through the model
+     -
+   * - ``ecf_throughput_n16_p256_i16``, ``_n8_p128_i16``, ``_small_stall``, ``_small_i8``,
+       ``_random_stall``
      - Back-to-back blocks of a set with T(N, K, I) > P·N
-     - Input stall at most T - P·N per block in total, and from the third block on at most T - P·N between
-       block completions. Only the upper bound is checked.
+     - Input stall at most T - P·N between any two block completions, and exactly T - P·N between every pair
+       after the first block that stalls. The test fails when no block reaches that steady state.
      -
    * - ``ecf_latency_n32_k8_i8``
      - A lone block at N = 32, P = 512, K = 8, I = 8, k = 4 with nothing after it, twice
@@ -385,6 +414,13 @@ the long last frame and the all-zero block).
        block in flight, and on the edge of a block start
      - PSLVERR and BASIS for every refused write, reads of unmapped offsets zero with PSLVERR, both pages
        free after a stop
+     -
+   * - ``ecf_basis_drop_page``
+     - A partial block dropped by a write clearing ENABLE, with a start-basis write to its page two to four
+       edges later, and a partial block dropped by a block start that applies a request for the other page,
+       with the write zero to three edges after the block start
+     - PSLVERR exactly while the Interface chapter says the dropped block holds its page, STATUS[3] and
+       STATUS[4] after each write
      -
    * - ``ecf_reset``
      - Reset with nothing in flight, with a block open and blocks in the pipeline, and with the output held
@@ -909,10 +945,11 @@ Not checked
 * The exact cycle of a counter, status bit, STOPPED or interrupt is not checked, only that it falls within
   the windows above. The same-edge rules for a counter or status event and its clearing write are checked
   only as far as the port events decide them.
-* The rule that ``s_axis_tready_o`` is low only in reset and between blocks has no assertion. It is checked
-  as no stall in the throughput tests and as the stall bounds of the throughput and reshape tests.
-* The latency bound is checked only in the three latency tests, and the steady-state stall only as an upper
-  bound.
+* The rule that ``s_axis_tready_o`` is low only between blocks is checked within blocks and in steady state
+  (see Input ready). Between blocks outside steady state only the stall bounds of the throughput and reshape
+  tests apply.
+* The latency bound is checked only in the three latency tests, and the steady-state stall of small blocks
+  only in the throughput tests.
 * When an ENABLE-low cycle falls inside a publication window, either start of the next block is accepted.
 * The orthogonality check of the scoreboard skips pixels on the rails, blocks with unwritten start words and
   blocks with two candidate results.

@@ -15,6 +15,7 @@ class cfi_ecf_tb_env;
   cfi_ecf_tb_apb apb;
   cfi_ecf_tb_scoreboard scoreboard;
   cfi_ecf_tb_coverage coverage;
+  cfi_ecf_tb_ready_check ready_check;
 
   string test_name;
   longint cycle;
@@ -51,6 +52,7 @@ class cfi_ecf_tb_env;
     coverage = new();
     scoreboard = new(model);
     scoreboard.coverage = coverage;
+    ready_check = new(model);
     driver = new(in_vif);
     sink = new(out_vif);
     apb = new(apb_vif);
@@ -172,6 +174,7 @@ class cfi_ecf_tb_env;
       bit apb_done;
       bit in_taken;
       bit out_beat;
+      string ready_message;
       @(posedge clock_vif.clk);
       cycle++;
       model.at(cycle);
@@ -180,9 +183,12 @@ class cfi_ecf_tb_env;
         scoreboard.flush();
         clear_measurements();
         model.events.delete();
+        ready_check.clear();
         continue;
       end
       check_pins();
+      ready_message = ready_check.check(cycle, in_vif.tready, out_vif.tready);
+      if (ready_message != "") error(ready_message);
       apb_done = apb_vif.psel === 1'b1 && apb_vif.penable === 1'b1 && apb_vif.pready === 1'b1;
       in_taken = in_vif.tvalid === 1'b1 && in_vif.tready === 1'b1;
       out_beat = out_vif.tvalid === 1'b1 && out_vif.tready === 1'b1;
@@ -224,6 +230,7 @@ class cfi_ecf_tb_env;
         stall_run = 0;
       end
       sample_events();
+      ready_check.arm(cycle);
     end
   endtask
 
@@ -349,6 +356,8 @@ class cfi_ecf_tb_env;
              driver.accepted, scoreboard.beats_seen, scoreboard.beats_matched, scoreboard.blocks_seen,
              scoreboard.pixels_checked, scoreboard.pixels_skipped, scoreboard.worst_margin, reads_checked,
              writes_checked, cycle);
+    $display("summary: input ready checked on %0d edges within blocks and %0d edges in steady state",
+             ready_check.within_edges, ready_check.steady_edges);
   endfunction
 
   function void conclude();

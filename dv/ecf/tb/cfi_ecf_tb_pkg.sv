@@ -10,6 +10,7 @@ package cfi_ecf_tb_pkg;
   `include "cfi_ecf_tb_stream.svh"
   `include "cfi_ecf_tb_apb.svh"
   `include "cfi_ecf_tb_scoreboard.svh"
+  `include "cfi_ecf_tb_ready.svh"
   `include "cfi_ecf_tb_env.svh"
   `include "cfi_ecf_test_base.svh"
 
