@@ -193,8 +193,8 @@ window, a counter is compared with a range and a bit is masked.
    * - STOPPED when ENABLE is set again
      - A stop report due within eight cycles before ENABLE was set again may or may not land.
    * - Start page held by a complete block
-     - In use until the earliest edge on which its basis can be published (the edge of its last beat plus
-       P·N plus T(N, K, I)), and open from then until its first output beat is taken.
+     - In use up to and including the earliest edge on which its basis can be published (the edge of its
+       last beat plus P·N plus T(N, K, I)), and open after it until its first output beat is taken.
    * - Refused start-basis write inside a window
      - The model follows PSLVERR and updates its copy of the store to match.
    * - Warm-valid flag and the start a block takes

@@ -284,12 +284,12 @@ class cfi_ecf_model;
     if (open && int'(building.cfg.start_page) == page) return 1;
     if (edge_cycle >= drop_edge[page] && edge_cycle <= drop_edge[page] + drop_edges[page]) return 1;
 
-    // a complete block holds its page limit_edge its basis is published, which is after the corner turn has
-    // read the block and before its first output beat
+    // a complete block holds its page up to and including the edge that publishes its basis, which is after
+    // the corner turn has read the block and before its first output beat
     foreach (blocks[i]) begin
       if (int'(blocks[i].cfg.start_page) != page) continue;
       if (blocks[i].first_out_cycle >= 0 && blocks[i].first_out_cycle < edge_cycle) continue;
-      if (edge_cycle < blocks[i].publish_earliest()) return 1;
+      if (edge_cycle <= blocks[i].publish_earliest()) return 1;
       result = -1;
     end
     return result;
