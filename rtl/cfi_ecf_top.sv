@@ -1,3 +1,5 @@
+`include "cfi_assert.svh"
+
 module cfi_ecf_top
   import cfi_ecf_pkg::*;
 (
@@ -291,5 +293,51 @@ module cfi_ecf_top
       .block_done_o   (block_done),
       .saturated_o    (saturated)
   );
+
+  // start pages against the page rule at the ports, as in the control's proof
+`ifndef SYNTHESIS
+  localparam int unsigned RuleCountW = 6;
+
+  logic rule_block_start;
+  logic rule_start_page;
+  logic rule_window_write;
+  logic rule_window_page;
+  logic [Pages-1:0] rule_held;
+  logic [Pages-1:0] rule_named;
+  logic [RuleCountW-1:0] rule_count_q[Pages];
+
+  assign rule_block_start = s_axis_tvalid_i && s_axis_tready_o && enable
+                            && s_axis_tuser_i[TuserBlockBit];
+  assign rule_start_page = commit_pending ? pending_cfg.start_page : active_cfg.start_page;
+  assign rule_window_write = psel_i && penable_i && pready_o && pwrite_i && paddr_i[ApbAddrW-1];
+  assign rule_window_page = paddr_i[ApbAddrW-2];
+
+  for (genvar p = 0; p < Pages; p++) begin : gen_page_rule
+    logic captured;
+    logic dropped;
+    logic released;
+
+    assign captured = rule_block_start && (rule_start_page == 1'(p));
+    assign dropped = page_drop && (page_drop_page == 1'(p));
+    assign released = start_release && (start_release_page == 1'(p));
+    assign rule_held[p] = (rule_count_q[p] != '0) || captured;
+    assign rule_named[p] = enable && ((active_cfg.start_page == 1'(p))
+                                      || (pending_cfg.start_page == 1'(p)));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        rule_count_q[p] <= '0;
+      end else begin
+        rule_count_q[p] <= rule_count_q[p] + RuleCountW'(captured) - RuleCountW'(dropped)
+                           - RuleCountW'(released);
+      end
+    end
+  end
+
+  `CFI_ASSERT(PageHeldRefused, rule_window_write && rule_held[rule_window_page] |-> pslverr_o)
+  `CFI_ASSERT(
+      PageFreeWritten,
+      rule_window_write && !rule_held[rule_window_page] && !rule_named[rule_window_page] |-> !pslverr_o)
+`endif
 
 endmodule
