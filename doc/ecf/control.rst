@@ -273,5 +273,7 @@ property depends on its contents.
 
 The release race is not reached by the races task, because a block completes only after at least 512 beats, far
 beyond its depth. The prove task covers it for every trace. Every property of the unit itself is also a concurrent
-assertion of the RTL, run in every simulation. The properties that span the two units are stated at their
-ports and run in the proof only. In simulation the testbench model checks the page rule at the ports.
+assertion of the RTL, run in every simulation. Of the properties that span the two units, the page rule at the
+APB port (a write to a held page is refused, a write to a page neither held nor named goes through) is also a
+concurrent assertion of the block's top, run in every simulation of the block. The drop timing inside the ingest
+and the invariants are run in the proof only.
