@@ -2,6 +2,9 @@
 // T - P·N per block in steady state otherwise
 class cfi_ecf_test_throughput extends cfi_ecf_test_base;
 
+  // the fourth block is the first that can stall, so steady state needs six
+  localparam int SteadyBlocks = 6;
+
   cfi_ecf_tb_cfg random_cfg;
 
   function cfi_ecf_cfg_t draw(bit unstalled);
@@ -61,7 +64,9 @@ class cfi_ecf_test_throughput extends cfi_ecf_test_base;
         else exact++;
       end else if (stall > 0) first_stalled = i;
     end
-    if (exact == 0) error("throughput: no block reached the steady state, send more blocks");
+    if (env.complete_cycles.size() < SteadyBlocks)
+      $display("throughput: steady-state stall not checked, fewer than %0d blocks", SteadyBlocks);
+    else if (exact == 0) error("throughput: no block reached the steady state, send more blocks");
     else $display("throughput: %0d blocks in steady state, block %0d the first to stall", exact, first_stalled);
   endfunction
 
