@@ -208,23 +208,26 @@ meets.
        data task sees three blocks written and read back to back with both handovers
    * - order
      - k-induction, depth 2, unbounded
-     - Every beat leaves with the tag of the read that produced it, each read of the k-th block started carries
-       the tag of the k-th block released, and no beat is lost or added between the read and the output.
-       The invariants that close the induction state the tag of every word below the length of each released
-       bank and below the ingest's write front in the bank being written, the reader's address walk, the tags
-       in the read pipeline and the output queue, the output queue's pointers (below 6) and the descriptor
-       queue in release order. The properties of the prove task are taken as assumptions here.
+     - Every beat leaves with the tag and position of the read that produced it, the reads of the k-th block
+       started carry the tag of the k-th block released and walk its positions pixel-major (x_p[n] at n·P + p,
+       frame inner), and no beat is lost or added between the read and the output. The invariants that close
+       the induction state the word at every address below the length of each released bank and below the
+       ingest's write front in the bank being written, the reader's walk against a walk kept by the harness, the
+       words in the read pipeline and the output queue, the output queue's pointers (below 6) and the
+       descriptor queue in release order. The properties of the prove task are taken as assumptions here.
 
 Every sample is written with the index of its block among all block starts (a tag counted modulo 16), and the
-harness keeps the tags of the released blocks in release order. The data and order tasks therefore check the
-order of blocks and not the order of samples within a block. A mutant that skips the write of a cut-short block
-start, so that a dropped block's first sample stays in the bank, fails the data task at step 13 and the order
-task. The data task is bounded, so it covers every input sequence of 24 cycles from reset, which the reach task
-shows to be enough for three blocks of four samples, or for fewer blocks mixed with drops and stray beats. The
-order task states the same block order for every trace, as seen at the read and the output, while the data task
-also checks it against the harness's count of blocks output. An unbounded proof of the data task by PDR did not
+harness keeps the tags of the released blocks in release order. The data task therefore checks the order of
+blocks and not the order of samples within a block. The order task also writes each sample's position in its
+block (its beat count since the block start) above the tag, so it checks the order of samples within each block
+as well. A mutant that skips the write of a cut-short block start, so that a dropped block's first sample stays
+in the bank, fails the data task at step 13 and the order task, and mutants that start the walk at address 1 or
+repeat a pixel fail the order task. The data task is bounded, so it covers every input sequence of 24 cycles from
+reset, which the reach task shows to be enough for three blocks of four samples, or for fewer blocks mixed with
+drops and stray beats. The order task covers every trace, and the data task also checks the block order against
+the harness's count of blocks output. An unbounded proof of the data task by PDR did not
 converge within 25 minutes and is not run. The order task leans on the prove task: a fault that breaks one of the
 prove task's properties can pass the order task and is caught by the prove task. Every property of the prove task
 is also a concurrent assertion of the RTL with the same meaning, run in every simulation. The order task's
-properties are about the harness's tags and are not run in simulation, where the testbench scoreboard checks the
-data itself.
+properties are about the harness's tags and positions and are not run in simulation, where the testbench
+scoreboard checks the data itself.

@@ -89,9 +89,28 @@ module cfi_ecf_ct_formal
   // every sample carries the index of its block among all block starts, dropped blocks included
   assign block_start_in = s_axis_tvalid_i && s_axis_tready && enable_i
                           && s_axis_tuser_i[TuserBlockBit];
+`ifdef CFI_FORMAL_ORDER
+  // the order task also writes each sample's position in its block above the tag
+  localparam int unsigned PosW = $clog2(BankDepth);
+
+  logic [PosW-1:0] pos_q;
+  logic [PosW-1:0] beat_pos;
+
+  assign beat_pos = block_start_in ? '0 : pos_q;
+  assign s_axis_tdata = 32'({beat_pos, starts_q + TagW'(block_start_in)});
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pos_q <= '0;
+    end else if (s_axis_tvalid_i && s_axis_tready && enable_i) begin
+      pos_q <= beat_pos + 1'b1;
+    end
+  end
+`else
   assign s_axis_tdata = 32'(starts_q + TagW'(block_start_in));
+`endif
   assign take_first = m_valid && m_ready_i && m_beat.mark.block_first;
-  assign beat_tag = TagW'(m_beat.iq);
+  assign beat_tag   = TagW'(m_beat.iq);
 
   // the tags of released blocks in release order, and the tag of the block being read out
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -193,8 +212,10 @@ module cfi_ecf_ct_formal
 `endif
 
 `ifdef CFI_FORMAL_ORDER
-  // unbounded order: each read carries the tag of the block started in its place in release order,
-  // and every beat leaves with the tag of its read
+  // unbounded order: each read carries the tag of the block started in its place in release order and
+  // the position of its sample in the pixel-major walk, and every beat leaves with the word of its read
+  localparam int unsigned WordW = PosW + TagW;
+
   localparam int unsigned Banks = 2;
   localparam int unsigned OutDepth = 6;
   localparam int unsigned RingDepth = 4;
@@ -212,8 +233,15 @@ module cfi_ecf_ct_formal
   logic ct_start;
   logic ct_read;
   logic [TagW-1:0] issue_tag;
-  logic [TagW-1:0] pipe_tag_q[3];
-  logic [TagW-1:0] out_tag_q[OutDepth];
+  logic [PosW-1:0] issue_pos;
+  logic [WordW-1:0] pipe_word_q[3];
+  logic [WordW-1:0] out_word_q[OutDepth];
+  logic [PixelsW-1:0] ring_pixels_q[RingDepth];
+  logic [FramesW-1:0] ring_frames_q[RingDepth];
+  logic [PixelsW-1:0] walk_pixels_q;
+  logic [FramesW-1:0] walk_frames_q;
+  logic [PixelIdxW-1:0] walk_pixel_q;
+  logic [FrameIdxW-1:0] walk_frame_q;
   logic out_push;
   logic out_pop;
   logic [2:0] pipe_valid_q;
@@ -227,6 +255,7 @@ module cfi_ecf_ct_formal
   assign ct_start = u_corner_turn.start_block;
   assign ct_read = u_corner_turn.read;
   assign issue_tag = ct_start ? ring_q[ring_rd_q] : active_tag_q;
+  assign issue_pos = ct_start ? '0 : PosW'(32'(walk_frame_q) * 32'(walk_pixels_q) + 32'(walk_pixel_q));
   assign out_push = pipe_valid_q[2];
   assign out_pop = m_valid && m_ready_i;
 
@@ -267,23 +296,37 @@ module cfi_ecf_ct_formal
     if (ct_release) begin
       bank_tag_q[ct_bank] <= write_tag;
       bank_len_q[ct_bank] <= LenW'(desc.cfg.pixels * desc.cfg.frames);
-      ring_q[ring_wr_q]   <= write_tag;
+      ring_q[ring_wr_q] <= write_tag;
+      ring_pixels_q[ring_wr_q] <= desc.cfg.pixels;
+      ring_frames_q[ring_wr_q] <= desc.cfg.frames;
     end
     if (ct_start) begin
-      active_tag_q <= ring_q[ring_rd_q];
+      active_tag_q  <= ring_q[ring_rd_q];
+      walk_pixels_q <= ring_pixels_q[ring_rd_q];
+      walk_frames_q <= ring_frames_q[ring_rd_q];
+      walk_pixel_q  <= '0;
+      walk_frame_q  <= FrameIdxW'(1);
+    end else if (ct_read) begin
+      if (32'(walk_frame_q) + 1 == 32'(walk_frames_q)) begin
+        walk_frame_q <= '0;
+        walk_pixel_q <= walk_pixel_q + 1'b1;
+      end else begin
+        walk_frame_q <= walk_frame_q + 1'b1;
+      end
     end
-    pipe_tag_q[0] <= issue_tag;
-    pipe_tag_q[1] <= pipe_tag_q[0];
-    pipe_tag_q[2] <= pipe_tag_q[1];
+    pipe_word_q[0] <= {issue_pos, issue_tag};
+    pipe_word_q[1] <= pipe_word_q[0];
+    pipe_word_q[2] <= pipe_word_q[1];
     if (out_push) begin
-      out_tag_q[out_wr_q] <= pipe_tag_q[2];
+      out_word_q[out_wr_q] <= pipe_word_q[2];
     end
   end
 
   FormalBeatCount :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (m_valid == (out_count_q != '0)));
-  FormalBeatTag :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (!m_valid || (beat_tag == out_tag_q[out_rd_q])));
+  FormalBeatWord :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (!m_valid || (WordW'(m_beat.iq) == out_word_q[out_rd_q])));
 
   // the block read next is the oldest released, and its bank holds its tag
   logic [1:0] ring_count;
@@ -306,10 +349,14 @@ module cfi_ecf_ct_formal
   assert property (@(posedge clk_i) disable iff (!rst_ni) (32'(ring_count) == queue_count));
   FormalQueueTag0 :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   ((queue_count < 1) || (bank_tag_q[queue_entry[0].bank] == ring_q[ring_rd_q])));
+                   ((queue_count < 1) || ((bank_tag_q[queue_entry[0].bank] == ring_q[ring_rd_q])
+                    && (queue_entry[0].cfg.pixels == ring_pixels_q[ring_rd_q])
+                    && (queue_entry[0].cfg.frames == ring_frames_q[ring_rd_q]))));
   FormalQueueTag1 :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   ((queue_count < 2) || (bank_tag_q[queue_entry[1].bank] == ring_q[ring_rd_q + 1'b1])));
+                   ((queue_count < 2) || ((bank_tag_q[queue_entry[1].bank] == ring_q[ring_rd_q + 1'b1])
+                    && (queue_entry[1].cfg.pixels == ring_pixels_q[ring_rd_q + 1'b1])
+                    && (queue_entry[1].cfg.frames == ring_frames_q[ring_rd_q + 1'b1]))));
   FormalQueueLen0 :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    ((queue_count < 1) || (32'(bank_len_q[queue_entry[0].bank])
@@ -350,17 +397,19 @@ module cfi_ecf_ct_formal
                         && (32'(u_corner_turn.addr_q) == 32'(u_corner_turn.frame_q) * walk_pixels + 32'(u_corner_turn.pixel_q))
                         && (u_corner_turn.frame_q <= u_corner_turn.frame_last_q)
                         && (u_corner_turn.pixel_q <= u_corner_turn.pixel_last_q)
-                        && (walk_pixels * walk_frames <= 12))));
+                        && (walk_pixels * walk_frames <= 12)
+                        && (walk_pixels == 32'(walk_pixels_q)) && (walk_frames == 32'(walk_frames_q))
+                        && (u_corner_turn.pixel_q == walk_pixel_q) && (u_corner_turn.frame_q == walk_frame_q))));
 
   // bank contents: a released bank holds its tag below its length, and the bank being written holds the
   // open block's tag below the ingest's write front, counting the write in the bank's port register
-  logic [TagW-1:0] mem_tag[Banks][BankDepth];
+  logic [WordW-1:0] mem_word[Banks][BankDepth];
   logic [31:0] front;
   logic writing;
 
   for (genvar b = 0; b < Banks; b++) begin : gen_mem_tag
     for (genvar a = 0; a < BankDepth; a++) begin : gen_word
-      assign mem_tag[b][a] = TagW'(u_corner_turn.gen_bank[b].u_bank.gen_flops.mem_q[a]);
+      assign mem_word[b][a] = WordW'(u_corner_turn.gen_bank[b].u_bank.gen_flops.mem_q[a]);
     end
   end
 
@@ -373,10 +422,12 @@ module cfi_ecf_ct_formal
   FormalIngestWrite :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    (!(writing && u_ingest.write_q)
-                    || ((32'(u_ingest.write_addr_q) + 1 == 32'(u_ingest.addr_q)) && (TagW'(u_ingest.write_data_q) == starts_q))));
+                    || ((32'(u_ingest.write_addr_q) + 1 == 32'(u_ingest.addr_q))
+                        && (WordW'(u_ingest.write_data_q) == {PosW'(u_ingest.write_addr_q), starts_q}))));
   FormalIngestFront :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (!u_ingest.open_q || ((32'(u_ingest.addr_q) <= 12) && (u_ingest.addr_q != '0))));
+                   (!u_ingest.open_q
+                    || ((32'(u_ingest.addr_q) <= 12) && (u_ingest.addr_q != '0) && (32'(pos_q) == 32'(u_ingest.addr_q)))));
   FormalActiveShape :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    ((active_cfg_q.pixels >= PixelsW'(2)) && (active_cfg_q.frames >= FramesW'(2))
@@ -403,41 +454,41 @@ module cfi_ecf_ct_formal
   for (genvar b = 0; b < Banks; b++) begin : gen_bank_check
     logic port_write;
     logic [31:0] port_addr;
-    logic [TagW-1:0] port_tag;
+    logic [WordW-1:0] port_word;
 
     assign port_write = u_corner_turn.port_req_q[b] && u_corner_turn.port_we_q[b];
     assign port_addr  = 32'(u_corner_turn.port_addr_q[b]);
-    assign port_tag   = TagW'(u_corner_turn.port_wdata_q);
+    assign port_word  = WordW'(u_corner_turn.port_wdata_q);
 
     for (genvar a = 0; a < BankDepth; a++) begin : gen_word_check
       logic pending;
-      logic [TagW-1:0] word_tag;
+      logic [WordW-1:0] word;
 
-      assign pending  = port_write && (port_addr == a);
-      assign word_tag = pending ? port_tag : mem_tag[b][a];
+      assign pending = port_write && (port_addr == a);
+      assign word = pending ? port_word : mem_word[b][a];
 
       FormalReleasedWord :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-                       (!u_corner_turn.readable_q[b] || (a >= 32'(bank_len_q[b])) || (word_tag == bank_tag_q[b])));
+                       (!u_corner_turn.readable_q[b] || (a >= 32'(bank_len_q[b])) || (word == {PosW'(a), bank_tag_q[b]})));
       FormalWrittenWord :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-                       (!(writing && (u_corner_turn.write_bank_q == 1'(b))) || (a >= front) || (word_tag == starts_q)));
+                       (!(writing && (u_corner_turn.write_bank_q == 1'(b))) || (a >= front) || (word == {PosW'(a), starts_q})));
     end
   end
 
   // the read pipeline and the output queue carry the tags of their reads
-  logic [TagW-1:0] stage0_word;
-  logic [TagW-1:0] stage1_word;
+  logic [WordW-1:0] stage0_word;
+  logic [WordW-1:0] stage1_word;
 
   always_comb begin
     stage0_word = '0;
     stage1_word = '0;
     for (int b = 0; b < Banks; b++) begin
       if (u_corner_turn.pipe_bank_q[0] == 1'(b)) begin
-        stage0_word = mem_tag[b][u_corner_turn.port_addr_q[b]];
+        stage0_word = mem_word[b][u_corner_turn.port_addr_q[b]];
       end
       if (u_corner_turn.pipe_bank_q[1] == 1'(b)) begin
-        stage1_word = TagW'(u_corner_turn.bank_rdata[b]);
+        stage1_word = WordW'(u_corner_turn.bank_rdata[b]);
       end
     end
   end
@@ -447,16 +498,17 @@ module cfi_ecf_ct_formal
   FormalStage0 :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    (!pipe_valid_q[0]
-                    || ((stage0_word == pipe_tag_q[0]) && u_corner_turn.port_req_q[u_corner_turn.pipe_bank_q[0]]
+                    || ((stage0_word == pipe_word_q[0]) && u_corner_turn.port_req_q[u_corner_turn.pipe_bank_q[0]]
                         && !u_corner_turn.port_we_q[u_corner_turn.pipe_bank_q[0]])));
   FormalStage1 :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (!pipe_valid_q[1] || (stage1_word == pipe_tag_q[1])));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!pipe_valid_q[1] || (stage1_word == pipe_word_q[1])));
   FormalStage2 :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (!pipe_valid_q[2] || (TagW'(u_corner_turn.read_data_q) == pipe_tag_q[2])));
+                   (!pipe_valid_q[2] || (WordW'(u_corner_turn.read_data_q) == pipe_word_q[2])));
   FormalIssueInBlock :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (!ct_read || (32'(u_corner_turn.read_addr) < 32'(bank_len_q[u_corner_turn.read_bank]))));
+                   (!ct_read || ((32'(u_corner_turn.read_addr) < 32'(bank_len_q[u_corner_turn.read_bank]))
+                                 && (32'(u_corner_turn.read_addr) == 32'(issue_pos)))));
 
   logic [31:0] out_count;
   logic [31:0] out_rd;
@@ -479,7 +531,7 @@ module cfi_ecf_ct_formal
     FormalOutEntry :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      (((i + OutDepth - out_rd) % OutDepth >= out_count)
-                      || (TagW'(u_corner_turn.u_out.entry_q[i]) == out_tag_q[i])));
+                      || (WordW'(u_corner_turn.u_out.entry_q[i]) == out_word_q[i])));
   end
 `endif
 
