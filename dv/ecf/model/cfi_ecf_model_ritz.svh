@@ -1,7 +1,6 @@
 // Rayleigh-Ritz step alone: K x K Hermitian H in, rotation, order, Ritz values and rank out
 class cfi_ecf_ritz_model;
 
-  localparam int Sweeps = 5;
   localparam int RitzValueW = 30;
 
   int vectors;
@@ -33,6 +32,11 @@ class cfi_ecf_ritz_model;
     vectors = 0;
     zero_count = 0;
     rank = 0;
+  endfunction
+
+  // m + 3 sweeps, m pivot pairs a round
+  static function int sweeps(int vectors);
+    return (vectors + vectors % 2) / 2 + 3;
   endfunction
 
   // new position x holds what position permutation(x) held
@@ -126,7 +130,7 @@ class cfi_ecf_ritz_model;
     foreach (zero[j]) zero[j] = j < vectors ? zero_in[j] : 1'b0;
     padded = vectors + vectors % 2;
     pairs = padded / 2;
-    rounds = Sweeps * (padded - 1);
+    rounds = sweeps(vectors) * (padded - 1);
 
     // take the written triangle, with inactive rows, columns and diagonal imaginary parts as zero
     foreach (h_re[i, j]) begin

@@ -361,15 +361,19 @@ class cfi_ecf_model_selftest;
     expect_read("count of the clearing edge", RegStrayBeats, 1);
   endfunction
 
-  // the solve-time table of the eigen solver chapter and J(K) of the Rayleigh-Ritz chapter
+  // the solve-time table of the eigen solver chapter, and J(K) and the rounds of the Rayleigh-Ritz chapter
   static function void timing_cases();
     int jacobi[9];
-    jacobi = '{0, 0, 189, 572, 572, 974, 974, 1365, 1365};
-    for (int k = VectorsMin; k <= VectorsMax; k++)
+    int rounds[9];
+    jacobi = '{0, 0, 154, 572, 572, 1164, 1164, 1897, 1897};
+    rounds = '{0, 0, 4, 15, 15, 30, 30, 49, 49};
+    for (int k = VectorsMin; k <= VectorsMax; k++) begin
       check_int($sformatf("J(%0d)", k), cfi_ecf_timing::jacobi_time(k), jacobi[k]);
-    check_int("T(32, 8, 8)", cfi_ecf_timing::solve_time(32, 8, 8), 7436);
+      check_int($sformatf("Jacobi rounds at K = %0d", k), cfi_ecf_ritz_model::sweeps(k) * (k + k % 2 - 1), rounds[k]);
+    end
+    check_int("T(32, 8, 8)", cfi_ecf_timing::solve_time(32, 8, 8), 7968);
     check_int("Hold(32, 8, 8)", cfi_ecf_timing::hold_time(32, 8, 8), 5913);
-    check_int("T(8, 2, 1)", cfi_ecf_timing::solve_time(8, 2, 1), 349);
+    check_int("T(8, 2, 1)", cfi_ecf_timing::solve_time(8, 2, 1), 314);
     check_int("Hold(8, 2, 1)", cfi_ecf_timing::hold_time(8, 2, 1), 119);
   endfunction
 

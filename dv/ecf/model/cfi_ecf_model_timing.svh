@@ -3,10 +3,10 @@ class cfi_ecf_timing;
 
   // J(K), from the start pulse to the done pulse of the Rayleigh-Ritz unit
   static function int jacobi_time(int vectors);
-    if (vectors <= 2) return 189;
+    if (vectors <= 2) return 154;
     if (vectors <= 4) return 572;
-    if (vectors <= 6) return 974;
-    return 1365;
+    if (vectors <= 6) return 1164;
+    return 1897;
   endfunction
 
   static function int iteration(int frames, int vectors);
