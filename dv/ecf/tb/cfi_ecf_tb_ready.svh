@@ -1,5 +1,4 @@
-// input ready rules of the interface chapter, against the model's state before each edge (see the
-// verification chapter for the cycles that each rule covers)
+// s_axis_tready_o within blocks and in steady state, decided from the model's state before each edge
 class cfi_ecf_tb_ready_check;
 
   cfi_ecf_model model;

@@ -2,7 +2,7 @@
 // T - P·N per block in steady state otherwise
 class cfi_ecf_test_throughput extends cfi_ecf_test_base;
 
-  // the fourth block is the first that can stall, so steady state needs six
+  // the first stall comes at the fourth or fifth block, so steady state needs six
   localparam int SteadyBlocks = 6;
 
   cfi_ecf_tb_cfg random_cfg;
