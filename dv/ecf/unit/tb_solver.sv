@@ -340,79 +340,6 @@ module tb_solver;
     last_publish_cycle = cycle + 1;
   endfunction
 
-  // correlation of a block of P pixels
-  task automatic make_c(block_t b, int pixels);
-    int n;
-    int s_re[32];
-    int s_im[32];
-    int mode_re[8][32];
-    int mode_im[8][32];
-    n = int'(b.cfg.frames);
-    foreach (b.c_re[r, c]) begin
-      b.c_re[r][c] = 0;
-      b.c_im[r][c] = 0;
-    end
-    for (int r = 0; r < 8; r++) begin
-      for (int m = 0; m < 32; m++) begin
-        mode_re[r][m] = $urandom_range(0, 2 * 255) - 255;
-        mode_im[r][m] = $urandom_range(0, 2 * 255) - 255;
-      end
-    end
-    for (int p = 0; p < pixels; p++) begin
-      for (int m = 0; m < 32; m++) begin
-        s_re[m] = 0;
-        s_im[m] = 0;
-      end
-      for (int m = 0; m < n; m++) begin
-        unique case (b.data)
-          DataRandom: begin
-            s_re[m] = $urandom_range(0, 2 * 4095) - 4095;
-            s_im[m] = $urandom_range(0, 2 * 4095) - 4095;
-          end
-          DataFullScale: begin
-            s_re[m] = $urandom_range(0, 1) ? 32767 : -32768;
-            s_im[m] = $urandom_range(0, 1) ? 32767 : -32768;
-          end
-          DataSingle: begin
-            if (p == pixels / 2 && m == n / 3) begin
-              s_re[m] = 1234;
-              s_im[m] = -321;
-            end
-          end
-          default: begin
-          end
-        endcase
-      end
-      // the rank-limited data uses the same weights for every frame of a pixel
-      if (b.data == DataRank) begin
-        for (int m = 0; m < 32; m++) begin
-          s_re[m] = 0;
-          s_im[m] = 0;
-        end
-        for (int r = 0; r < b.data_rank; r++) begin
-          int wr;
-          int wi;
-          wr = $urandom_range(0, 2 * 15) - 15;
-          wi = $urandom_range(0, 2 * 15) - 15;
-          for (int m = 0; m < n; m++) begin
-            s_re[m] += wr * mode_re[r][m] - wi * mode_im[r][m];
-            s_im[m] += wr * mode_im[r][m] + wi * mode_re[r][m];
-          end
-        end
-      end
-      for (int c = 0; c < n; c++) begin
-        for (int r = 0; r <= c; r++) begin
-          b.c_re[r][c] += longint'(s_re[r]) * s_re[c] + longint'(s_im[r]) * s_im[c];
-          b.c_im[r][c] += longint'(s_re[r]) * s_im[c] - longint'(s_im[r]) * s_re[c];
-        end
-      end
-    end
-    b.trace = 0;
-    for (int m = 0; m < n; m++) begin
-      b.trace += b.c_re[m][m];
-    end
-  endtask
-
   // start pages: cosines of period 16 frames, random values, or vectors of only a few independent directions
   typedef enum int {
     PageCosine,
@@ -420,31 +347,7 @@ module tb_solver;
     PageDependent
   } page_kind_e;
 
-  task automatic fill_page(int page, page_kind_e kind);
-    for (int n = 0; n < 32; n++) begin
-      for (int j = 0; j < 8; j++) begin
-        logic [15:0] re;
-        logic [15:0] im;
-        unique case (kind)
-          PageCosine: begin
-            re = 16'($rtoi(4096.0 * $cos(3.14159265358979 * j * (2 * n + 1) / 16.0)));
-            im = 16'($urandom_range(0, 2 * 511) - 511);
-          end
-          PageRandom: begin
-            re = 16'($urandom_range(0, 2 * 8191) - 8191);
-            im = 16'($urandom_range(0, 2 * 8191) - 8191);
-          end
-          default: begin
-            re = 16'((n - 16) * (j + 1) * 64 + 2048);
-            im = 16'((j * 37 + n * 11) % 512 - 256);
-          end
-        endcase
-        start_pages[page][n][StartWordW*j+:StartWordW] = {im, re};
-      end
-    end
-  endtask
-
-  // drive one block's columns once the store is free, and queue the model's result
+  // blocks driven and the start cases they exercise
   int block_count;
 
   int warm_starts;
@@ -452,357 +355,463 @@ module tb_solver;
   int warm_refused;
   int zeroed_blocks;
 
-  task automatic run_block(cfi_ecf_cfg_t cfg, data_kind_e data, int data_rank, bit timed, int pixels);
-    block_t b;
-    int warm_zero;
-    bit warm_flag;
-    b = new();
-    b.id = block_count++;
-    b.cfg = cfg;
-    b.data = data;
-    b.data_rank = data_rank;
-    b.timed = timed;
-    b.start_cycle = -1;
-    make_c(b, pixels);
-    if (timed) begin
-      while (expected.size() > 0) @(negedge clk_i);
-    end
-    while (!store_free_o) @(negedge clk_i);
-    warm_zero = model.warm_zero_count;
-    warm_flag = model.warm_valid;
-    model.solve_block(cfg, b.c_re, b.c_im, b.trace, start_pages[cfg.start_page], enable_i);
-    if (model.started_warm) warm_starts++;
-    if (model.started_warm && warm_zero > 0) warm_zero_starts++;
-    if (cfg.start_mode == StartWarm && warm_flag && !model.started_warm) warm_refused++;
-    if (model.status.zero_columns != 0) zeroed_blocks++;
-    b.basis_rows = model.basis_rows;
-    b.rank = model.rank;
-    b.status = model.status;
-    b.ritz = model.ritz;
-    b.started_warm = model.started_warm;
-    b.h_re = model.h_re;
-    b.h_im = model.h_im;
-    b.zero = model.zero;
-    drive_block(b);
-  endtask
+  // Module tasks are inlined at every call in Verilator, with their fixed loops unrolled, which gave this
+  // bench one function that took over half an hour to compile. Class methods are compiled once.
+  class bench_steps;
 
-  // hand one block's columns to the solver and queue what it must publish
-  task automatic drive_block(block_t b);
-    expected.push_back(b);
-    for (int m = 0; m < int'(b.cfg.frames); m++) begin
-      col_write_i <= 1'b1;
-      col_index_i <= FrameIdxW'(m);
-      col_last_i  <= m == int'(b.cfg.frames) - 1;
-      col_trace_i <= TraceW'(b.trace);
-      col_cfg_i   <= b.cfg;
-      for (int n = 0; n < FramesMax; n++) begin
-        col_data_i[n].re <= n <= m ? CorrW'(b.c_re[n][m]) : CorrW'($urandom());
-        col_data_i[n].im <= n < m ? CorrW'(b.c_im[n][m]) : (n == m ? '0 : CorrW'($urandom()));
+    // correlation of a block of P pixels
+    task automatic make_c(block_t b, int pixels);
+      int n;
+      int s_re[32];
+      int s_im[32];
+      int mode_re[8][32];
+      int mode_im[8][32];
+      n = int'(b.cfg.frames);
+      foreach (b.c_re[r, c]) begin
+        b.c_re[r][c] = 0;
+        b.c_im[r][c] = 0;
       end
-      @(negedge clk_i);
-    end
-    last_write_cycle = cycle;
-    b.start_cycle = cycle;
-    if (b.timed) begin
-      hold_expected = hold_cycles(int'(b.cfg.frames), int'(b.cfg.vectors), int'(b.cfg.iters));
-      hold_watch = 1;
-    end
-    col_write_i <= 1'b0;
-    col_last_i  <= 1'b0;
-    col_data_i  <= 'x;
-    col_trace_i <= 'x;
-    col_cfg_i   <= 'x;
-  endtask
-
-  // one block of the vector file, 0 at the end of the file
-  function automatic bit read_block(int fd, ref block_t b);
-    string line;
-    string key;
-    int fields;
-    int n;
-    int m;
-    longint re;
-    longint im;
-    int value[16];
-    longint trace;
-    logic [StartRowW-1:0] start_row;
-    logic [BasisRowW-1:0] basis_row;
-    int ritz[8];
-    int zero_mask;
-    b = null;
-    while (!$feof(fd)) begin
-      line = "";
-      void'($fgets(line, fd));
-      if (line.len() == 0 || line[0] == "#") continue;
-      fields = $sscanf(line, "%s", key);
-      if (fields != 1) continue;
-      if (key == "block") begin
-        b = new();
-        foreach (b.c_re[r, c]) begin
-          b.c_re[r][c] = 0;
-          b.c_im[r][c] = 0;
+      for (int r = 0; r < 8; r++) begin
+        for (int m = 0; m < 32; m++) begin
+          mode_re[r][m] = $urandom_range(0, 2 * 255) - 255;
+          mode_im[r][m] = $urandom_range(0, 2 * 255) - 255;
         end
-        foreach (b.h_re[r, c]) begin
-          b.h_re[r][c] = 0;
-          b.h_im[r][c] = 0;
-        end
-        fields = $sscanf(line, "block %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %h", value[0], value[1],
-                         value[2], value[3], value[4], value[5], value[6], value[7], value[8], value[9],
-                         value[10], value[11], value[12], value[13], value[14], value[15], trace);
-        if (fields != 17) $fatal(1, "vector file: bad block line: %s", line);
-        b.id = value[0];
-        b.cfg = CfgReset;
-        b.cfg.frames = FramesW'(value[1]);
-        b.cfg.vectors = VectorsW'(value[2]);
-        b.cfg.iters = ItersW'(value[3]);
-        b.cfg.rank_mode = value[4] != 0 ? RankAdaptive : RankFixed;
-        b.cfg.rank = RankW'(value[5]);
-        b.cfg.rank_min = RankW'(value[6]);
-        b.cfg.rank_max = RankW'(value[7]);
-        b.cfg.tau = TauW'(value[8]);
-        b.cfg.start_mode = value[9] != 0 ? StartWarm : StartLoaded;
-        b.cfg.start_page = value[10][0];
-        b.cfg.pixels = PixelsW'(value[11]);
-        b.timed = value[12] != 0;
-        b.enable_low = value[13] != 0;
-        b.abort = value[14] != 0;
-        b.stall = value[15] != 0;
-        b.trace = trace;
-        b.start_cycle = -1;
-      end else if (b == null) begin
-        $fatal(1, "vector file: %s before a block line", key);
-      end else if (key == "start") begin
-        if ($sscanf(line, "start %d %h", n, start_row) != 2) $fatal(1, "vector file: bad line: %s", line);
-        b.start_rows[n] = start_row;
-      end else if (key == "c") begin
-        if ($sscanf(line, "c %d %d %d %d", n, m, re, im) != 4) $fatal(1, "vector file: bad line: %s", line);
-        b.c_re[n][m] = re;
-        b.c_im[n][m] = im;
-      end else if (key == "h") begin
-        if ($sscanf(line, "h %d %d %d %d", n, m, re, im) != 4) $fatal(1, "vector file: bad line: %s", line);
-        b.h_re[n][m] = re;
-        b.h_im[n][m] = im;
-      end else if (key == "zero") begin
-        if ($sscanf(line, "zero %h", zero_mask) != 1) $fatal(1, "vector file: bad line: %s", line);
-        for (int j = 0; j < 8; j++) b.zero[j] = zero_mask[j];
-      end else if (key == "result") begin
-        if ($sscanf(line, "result %d %d %d %d", value[0], value[1], value[2], value[3]) != 4) begin
-          $fatal(1, "vector file: bad line: %s", line);
-        end
-        b.rank = value[0];
-        b.status.rank = RankW'(value[0]);
-        b.status.zero_columns = VectorsW'(value[1]);
-        b.status.exponent = ExpW'(value[2]);
-        b.started_warm = value[3] != 0;
-      end else if (key == "ritz") begin
-        if ($sscanf(line, "ritz %d %d %d %d %d %d %d %d", ritz[0], ritz[1], ritz[2], ritz[3], ritz[4], ritz[5],
-                    ritz[6], ritz[7]) != 8) begin
-          $fatal(1, "vector file: bad line: %s", line);
-        end
-        for (int j = 0; j < 8; j++) b.ritz[j] = RitzW'(ritz[j]);
-      end else if (key == "basis") begin
-        if ($sscanf(line, "basis %d %h", n, basis_row) != 2) $fatal(1, "vector file: bad line: %s", line);
-        b.basis_rows[n] = basis_row;
-      end else if (key == "end") begin
-        return 1;
-      end else begin
-        $fatal(1, "vector file: unknown line: %s", line);
       end
-    end
-    if (b != null) $fatal(1, "vector file ends inside block %0d", b.id);
-    return 0;
-  endfunction
-
-  // reset the solver between blocks, dropping what it had not published
-  task automatic reset_solver();
-    rst_ni = 1'b0;
-    repeat (3) @(negedge clk_i);
-    expected.delete();
-    release_page.delete();
-    release_time.delete();
-    last_publish_cycle = -1;
-    rst_ni = 1'b1;
-    if (warm_valid_o !== 1'b0 || store_free_o !== 1'b1) begin
-      $error("reset left the warm-valid flag at %b and the store free flag at %b", warm_valid_o, store_free_o);
-      errors++;
-    end
-  endtask
-
-  // every block of the vector file in order, with the results of the bit-exact study
-  task automatic run_vectors(string path);
-    int fd;
-    block_t b;
-    int prev_zeroed;
-    bit aborted;
-    fd = $fopen(path, "r");
-    if (fd == 0) $fatal(1, "cannot open the vector file %s", path);
-    prev_zeroed = 0;
-    aborted = 0;
-    while (read_block(fd, b)) begin
-      if (b.stall && !grant_random) begin
-        drain();
-        grant_random = 1;
-        ready_random = 1;
-        release_delay_max = 3000;
+      for (int p = 0; p < pixels; p++) begin
+        for (int m = 0; m < 32; m++) begin
+          s_re[m] = 0;
+          s_im[m] = 0;
+        end
+        for (int m = 0; m < n; m++) begin
+          unique case (b.data)
+            DataRandom: begin
+              s_re[m] = $urandom_range(0, 2 * 4095) - 4095;
+              s_im[m] = $urandom_range(0, 2 * 4095) - 4095;
+            end
+            DataFullScale: begin
+              s_re[m] = $urandom_range(0, 1) ? 32767 : -32768;
+              s_im[m] = $urandom_range(0, 1) ? 32767 : -32768;
+            end
+            DataSingle: begin
+              if (p == pixels / 2 && m == n / 3) begin
+                s_re[m] = 1234;
+                s_im[m] = -321;
+              end
+            end
+            default: begin
+            end
+          endcase
+        end
+        // the rank-limited data uses the same weights for every frame of a pixel
+        if (b.data == DataRank) begin
+          for (int m = 0; m < 32; m++) begin
+            s_re[m] = 0;
+            s_im[m] = 0;
+          end
+          for (int r = 0; r < b.data_rank; r++) begin
+            int wr;
+            int wi;
+            wr = $urandom_range(0, 2 * 15) - 15;
+            wi = $urandom_range(0, 2 * 15) - 15;
+            for (int m = 0; m < n; m++) begin
+              s_re[m] += wr * mode_re[r][m] - wi * mode_im[r][m];
+              s_im[m] += wr * mode_im[r][m] + wi * mode_re[r][m];
+            end
+          end
+        end
+        for (int c = 0; c < n; c++) begin
+          for (int r = 0; r <= c; r++) begin
+            b.c_re[r][c] += longint'(s_re[r]) * s_re[c] + longint'(s_im[r]) * s_im[c];
+            b.c_im[r][c] += longint'(s_re[r]) * s_im[c] - longint'(s_im[r]) * s_re[c];
+          end
+        end
       end
-      if (b.timed || b.enable_low || b.abort) drain();
-      if (b.enable_low) begin
-        enable_i = 1'b0;
-        @(negedge clk_i);
-        enable_i = 1'b1;
+      b.trace = 0;
+      for (int m = 0; m < n; m++) begin
+        b.trace += b.c_re[m][m];
+      end
+    endtask
+
+    task automatic fill_page(int page, page_kind_e kind);
+      for (int n = 0; n < 32; n++) begin
+        for (int j = 0; j < 8; j++) begin
+          logic [15:0] re;
+          logic [15:0] im;
+          unique case (kind)
+            PageCosine: begin
+              re = 16'($rtoi(4096.0 * $cos(3.14159265358979 * j * (2 * n + 1) / 16.0)));
+              im = 16'($urandom_range(0, 2 * 511) - 511);
+            end
+            PageRandom: begin
+              re = 16'($urandom_range(0, 2 * 8191) - 8191);
+              im = 16'($urandom_range(0, 2 * 8191) - 8191);
+            end
+            default: begin
+              re = 16'((n - 16) * (j + 1) * 64 + 2048);
+              im = 16'((j * 37 + n * 11) % 512 - 256);
+            end
+          endcase
+          start_pages[page][n][StartWordW*j+:StartWordW] = {im, re};
+        end
+      end
+    endtask
+
+    // drive one block's columns once the store is free, and queue the model's result
+    task automatic run_block(cfi_ecf_cfg_t cfg, data_kind_e data, int data_rank, bit timed, int pixels);
+      block_t b;
+      int warm_zero;
+      bit warm_flag;
+      b = new();
+      b.id = block_count++;
+      b.cfg = cfg;
+      b.data = data;
+      b.data_rank = data_rank;
+      b.timed = timed;
+      b.start_cycle = -1;
+      make_c(b, pixels);
+      if (timed) begin
+        while (expected.size() > 0) @(negedge clk_i);
       end
       while (!store_free_o) @(negedge clk_i);
-      start_pages[b.cfg.start_page] = b.start_rows;
-      if (b.started_warm) warm_starts++;
-      if (b.started_warm && prev_zeroed > 0) warm_zero_starts++;
-      if (b.cfg.start_mode == StartWarm && !b.started_warm) warm_refused++;
-      if (b.status.zero_columns != 0) zeroed_blocks++;
-      block_count++;
+      warm_zero = model.warm_zero_count;
+      warm_flag = model.warm_valid;
+      model.solve_block(cfg, b.c_re, b.c_im, b.trace, start_pages[cfg.start_page], enable_i);
+      if (model.started_warm) warm_starts++;
+      if (model.started_warm && warm_zero > 0) warm_zero_starts++;
+      if (cfg.start_mode == StartWarm && warm_flag && !model.started_warm) warm_refused++;
+      if (model.status.zero_columns != 0) zeroed_blocks++;
+      b.basis_rows = model.basis_rows;
+      b.rank = model.rank;
+      b.status = model.status;
+      b.ritz = model.ritz;
+      b.started_warm = model.started_warm;
+      b.h_re = model.h_re;
+      b.h_im = model.h_im;
+      b.zero = model.zero;
       drive_block(b);
-      if (b.abort) begin
-        repeat (300) @(negedge clk_i);
-        reset_solver();
-        block_count--;
-        aborted = 1;
-      end else begin
-        prev_zeroed = int'(b.status.zero_columns);
+    endtask
+
+    // hand one block's columns to the solver and queue what it must publish
+    task automatic drive_block(block_t b);
+      expected.push_back(b);
+      for (int m = 0; m < int'(b.cfg.frames); m++) begin
+        col_write_i <= 1'b1;
+        col_index_i <= FrameIdxW'(m);
+        col_last_i  <= m == int'(b.cfg.frames) - 1;
+        col_trace_i <= TraceW'(b.trace);
+        col_cfg_i   <= b.cfg;
+        for (int n = 0; n < FramesMax; n++) begin
+          col_data_i[n].re <= n <= m ? CorrW'(b.c_re[n][m]) : CorrW'($urandom());
+          col_data_i[n].im <= n < m ? CorrW'(b.c_im[n][m]) : (n == m ? '0 : CorrW'($urandom()));
+        end
+        @(negedge clk_i);
       end
-    end
-    $fclose(fd);
-    drain();
-    if (warm_valid_o !== 1'b1) begin
-      $error("warm-valid flag %b after the last publication, expected 1", warm_valid_o);
-      errors++;
-    end
-    if (!aborted) begin
-      $error("no block of the vector file was reset while solved");
-      errors++;
-    end
-  endtask
+      last_write_cycle = cycle;
+      b.start_cycle = cycle;
+      if (b.timed) begin
+        hold_expected = hold_cycles(int'(b.cfg.frames), int'(b.cfg.vectors), int'(b.cfg.iters));
+        hold_watch = 1;
+      end
+      col_write_i <= 1'b0;
+      col_last_i  <= 1'b0;
+      col_data_i  <= 'x;
+      col_trace_i <= 'x;
+      col_cfg_i   <= 'x;
+    endtask
 
-  function automatic cfi_ecf_cfg_t make_cfg(int n, int k, int i, cfi_ecf_rank_mode_e mode, int rank,
-                                            cfi_ecf_start_mode_e start, int page);
-    cfi_ecf_cfg_t cfg;
-    cfg = CfgReset;
-    cfg.frames = FramesW'(n);
-    cfg.pixels = PixelsW'(PixelsTest);
-    cfg.vectors = VectorsW'(k);
-    cfg.iters = ItersW'(i);
-    cfg.rank_mode = mode;
-    cfg.rank = RankW'(rank);
-    cfg.rank_min = RankW'(rank > 0 ? 1 : 0);
-    cfg.rank_max = RankW'(k - 2);
-    cfg.tau = TauW'($urandom_range(16, 4096));
-    cfg.start_mode = start;
-    cfg.start_page = page[0];
-    return cfg;
-  endfunction
+    // one block of the vector file, 0 at the end of the file
+    function automatic bit read_block(int fd, ref block_t b);
+      string line;
+      string key;
+      int fields;
+      int n;
+      int m;
+      longint re;
+      longint im;
+      int value[16];
+      longint trace;
+      logic [StartRowW-1:0] start_row;
+      logic [BasisRowW-1:0] basis_row;
+      int ritz[8];
+      int zero_mask;
+      b = null;
+      while (!$feof(fd)) begin
+        line = "";
+        void'($fgets(line, fd));
+        if (line.len() == 0 || line[0] == "#") continue;
+        fields = $sscanf(line, "%s", key);
+        if (fields != 1) continue;
+        if (key == "block") begin
+          b = new();
+          foreach (b.c_re[r, c]) begin
+            b.c_re[r][c] = 0;
+            b.c_im[r][c] = 0;
+          end
+          foreach (b.h_re[r, c]) begin
+            b.h_re[r][c] = 0;
+            b.h_im[r][c] = 0;
+          end
+          fields = $sscanf(line, "block %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %h", value[0], value[1],
+                           value[2], value[3], value[4], value[5], value[6], value[7], value[8], value[9],
+                           value[10], value[11], value[12], value[13], value[14], value[15], trace);
+          if (fields != 17) $fatal(1, "vector file: bad block line: %s", line);
+          b.id = value[0];
+          b.cfg = CfgReset;
+          b.cfg.frames = FramesW'(value[1]);
+          b.cfg.vectors = VectorsW'(value[2]);
+          b.cfg.iters = ItersW'(value[3]);
+          b.cfg.rank_mode = value[4] != 0 ? RankAdaptive : RankFixed;
+          b.cfg.rank = RankW'(value[5]);
+          b.cfg.rank_min = RankW'(value[6]);
+          b.cfg.rank_max = RankW'(value[7]);
+          b.cfg.tau = TauW'(value[8]);
+          b.cfg.start_mode = value[9] != 0 ? StartWarm : StartLoaded;
+          b.cfg.start_page = value[10][0];
+          b.cfg.pixels = PixelsW'(value[11]);
+          b.timed = value[12] != 0;
+          b.enable_low = value[13] != 0;
+          b.abort = value[14] != 0;
+          b.stall = value[15] != 0;
+          b.trace = trace;
+          b.start_cycle = -1;
+        end else if (b == null) begin
+          $fatal(1, "vector file: %s before a block line", key);
+        end else if (key == "start") begin
+          if ($sscanf(line, "start %d %h", n, start_row) != 2) $fatal(1, "vector file: bad line: %s", line);
+          b.start_rows[n] = start_row;
+        end else if (key == "c") begin
+          if ($sscanf(line, "c %d %d %d %d", n, m, re, im) != 4) $fatal(1, "vector file: bad line: %s", line);
+          b.c_re[n][m] = re;
+          b.c_im[n][m] = im;
+        end else if (key == "h") begin
+          if ($sscanf(line, "h %d %d %d %d", n, m, re, im) != 4) $fatal(1, "vector file: bad line: %s", line);
+          b.h_re[n][m] = re;
+          b.h_im[n][m] = im;
+        end else if (key == "zero") begin
+          if ($sscanf(line, "zero %h", zero_mask) != 1) $fatal(1, "vector file: bad line: %s", line);
+          for (int j = 0; j < 8; j++) b.zero[j] = zero_mask[j];
+        end else if (key == "result") begin
+          if ($sscanf(line, "result %d %d %d %d", value[0], value[1], value[2], value[3]) != 4) begin
+            $fatal(1, "vector file: bad line: %s", line);
+          end
+          b.rank = value[0];
+          b.status.rank = RankW'(value[0]);
+          b.status.zero_columns = VectorsW'(value[1]);
+          b.status.exponent = ExpW'(value[2]);
+          b.started_warm = value[3] != 0;
+        end else if (key == "ritz") begin
+          if ($sscanf(line, "ritz %d %d %d %d %d %d %d %d", ritz[0], ritz[1], ritz[2], ritz[3], ritz[4], ritz[5],
+                      ritz[6], ritz[7]) != 8) begin
+            $fatal(1, "vector file: bad line: %s", line);
+          end
+          for (int j = 0; j < 8; j++) b.ritz[j] = RitzW'(ritz[j]);
+        end else if (key == "basis") begin
+          if ($sscanf(line, "basis %d %h", n, basis_row) != 2) $fatal(1, "vector file: bad line: %s", line);
+          b.basis_rows[n] = basis_row;
+        end else if (key == "end") begin
+          return 1;
+        end else begin
+          $fatal(1, "vector file: unknown line: %s", line);
+        end
+      end
+      if (b != null) $fatal(1, "vector file ends inside block %0d", b.id);
+      return 0;
+    endfunction
 
-  task automatic drain();
-    int waited;
-    waited = 0;
-    while (expected.size() > 0 && waited < WatchdogCycles) begin
-      @(negedge clk_i);
-      waited++;
-    end
-    if (expected.size() > 0) begin
-      $error("watchdog: %0d blocks never published", expected.size());
-      errors++;
+    // reset the solver between blocks, dropping what it had not published
+    task automatic reset_solver();
+      rst_ni = 1'b0;
+      repeat (3) @(negedge clk_i);
       expected.delete();
-    end
-  endtask
+      release_page.delete();
+      release_time.delete();
+      last_publish_cycle = -1;
+      rst_ni = 1'b1;
+      if (warm_valid_o !== 1'b0 || store_free_o !== 1'b1) begin
+        $error("reset left the warm-valid flag at %b and the store free flag at %b", warm_valid_o, store_free_o);
+        errors++;
+      end
+    endtask
 
-  // random blocks with results from the transaction-level model
-  task automatic run_model();
-    cfi_ecf_cfg_t cfg;
-    int n;
-    int k;
+    // every block of the vector file in order, with the results of the bit-exact study
+    task automatic run_vectors(string path);
+      int fd;
+      block_t b;
+      int prev_zeroed;
+      bit aborted;
+      fd = $fopen(path, "r");
+      if (fd == 0) $fatal(1, "cannot open the vector file %s", path);
+      prev_zeroed = 0;
+      aborted = 0;
+      while (read_block(fd, b)) begin
+        if (b.stall && !grant_random) begin
+          drain();
+          grant_random = 1;
+          ready_random = 1;
+          release_delay_max = 3000;
+        end
+        if (b.timed || b.enable_low || b.abort) drain();
+        if (b.enable_low) begin
+          enable_i = 1'b0;
+          @(negedge clk_i);
+          enable_i = 1'b1;
+        end
+        while (!store_free_o) @(negedge clk_i);
+        start_pages[b.cfg.start_page] = b.start_rows;
+        if (b.started_warm) warm_starts++;
+        if (b.started_warm && prev_zeroed > 0) warm_zero_starts++;
+        if (b.cfg.start_mode == StartWarm && !b.started_warm) warm_refused++;
+        if (b.status.zero_columns != 0) zeroed_blocks++;
+        block_count++;
+        drive_block(b);
+        if (b.abort) begin
+          repeat (300) @(negedge clk_i);
+          reset_solver();
+          block_count--;
+          aborted = 1;
+        end else begin
+          prev_zeroed = int'(b.status.zero_columns);
+        end
+      end
+      $fclose(fd);
+      drain();
+      if (warm_valid_o !== 1'b1) begin
+        $error("warm-valid flag %b after the last publication, expected 1", warm_valid_o);
+        errors++;
+      end
+      if (!aborted) begin
+        $error("no block of the vector file was reset while solved");
+        errors++;
+      end
+    endtask
 
-    // solve time at the two named configurations, first with a warm-up block of each K for J(K)
-    run_block(make_cfg(8, 2, 1, RankFixed, 0, StartLoaded, 0), DataRandom, 0, 0, PixelsTest);
-    drain();
-    run_block(make_cfg(8, 2, 1, RankFixed, 0, StartLoaded, 1), DataRandom, 0, 1, PixelsTest);
-    drain();
-    run_block(make_cfg(32, 8, 1, RankFixed, 6, StartLoaded, 0), DataRandom, 0, 0, PixelsTest);
-    drain();
-    run_block(make_cfg(32, 8, 8, RankFixed, 6, StartLoaded, 0), DataRandom, 0, 1, PixelsTest);
-    drain();
+    function automatic cfi_ecf_cfg_t make_cfg(int n, int k, int i, cfi_ecf_rank_mode_e mode, int rank,
+                                              cfi_ecf_start_mode_e start, int page);
+      cfi_ecf_cfg_t cfg;
+      cfg = CfgReset;
+      cfg.frames = FramesW'(n);
+      cfg.pixels = PixelsW'(PixelsTest);
+      cfg.vectors = VectorsW'(k);
+      cfg.iters = ItersW'(i);
+      cfg.rank_mode = mode;
+      cfg.rank = RankW'(rank);
+      cfg.rank_min = RankW'(rank > 0 ? 1 : 0);
+      cfg.rank_max = RankW'(k - 2);
+      cfg.tau = TauW'($urandom_range(16, 4096));
+      cfg.start_mode = start;
+      cfg.start_page = page[0];
+      return cfg;
+    endfunction
 
-    // limits of N and K, fixed and adaptive rank, full scale
-    run_block(make_cfg(8, 6, 4, RankAdaptive, 2, StartLoaded, 1), DataRandom, 0, 0, 64);
-    run_block(make_cfg(32, 2, 16, RankFixed, 0, StartLoaded, 0), DataFullScale, 0, 0, 512);
-    run_block(make_cfg(8, 6, 16, RankFixed, 4, StartLoaded, 0), DataFullScale, 0, 0, 2048);
-    run_block(make_cfg(32, 8, 3, RankAdaptive, 3, StartLoaded, 1), DataRandom, 0, 0, 512);
-    drain();
+    task automatic drain();
+      int waited;
+      waited = 0;
+      while (expected.size() > 0 && waited < WatchdogCycles) begin
+        @(negedge clk_i);
+        waited++;
+      end
+      if (expected.size() > 0) begin
+        $error("watchdog: %0d blocks never published", expected.size());
+        errors++;
+        expected.delete();
+      end
+    endtask
 
-    // rank-deficient, all-zero and one-sample blocks in both rank modes
-    run_block(make_cfg(16, 8, 4, RankFixed, 3, StartLoaded, 0), DataRank, 3, 0, 200);
-    run_block(make_cfg(16, 8, 4, RankAdaptive, 3, StartLoaded, 0), DataRank, 1, 0, 200);
-    run_block(make_cfg(24, 5, 2, RankFixed, 2, StartLoaded, 1), DataZero, 0, 0, 64);
-    run_block(make_cfg(24, 5, 2, RankAdaptive, 2, StartLoaded, 1), DataZero, 0, 0, 64);
-    run_block(make_cfg(12, 4, 3, RankFixed, 1, StartLoaded, 0), DataSingle, 0, 0, 64);
-    run_block(make_cfg(12, 4, 3, RankAdaptive, 1, StartLoaded, 0), DataSingle, 0, 0, 64);
-    drain();
+    // random blocks with results from the transaction-level model
+    task automatic run_model();
+      cfi_ecf_cfg_t cfg;
+      int n;
+      int k;
 
-    // start vectors spanning fewer directions than K lose the rest to the floor
-    fill_page(1, PageDependent);
-    run_block(make_cfg(32, 8, 2, RankAdaptive, 2, StartLoaded, 1), DataRandom, 0, 0, 128);
-    drain();
-    fill_page(1, PageRandom);
+      // solve time at the two named configurations, first with a warm-up block of each K for J(K)
+      run_block(make_cfg(8, 2, 1, RankFixed, 0, StartLoaded, 0), DataRandom, 0, 0, PixelsTest);
+      drain();
+      run_block(make_cfg(8, 2, 1, RankFixed, 0, StartLoaded, 1), DataRandom, 0, 1, PixelsTest);
+      drain();
+      run_block(make_cfg(32, 8, 1, RankFixed, 6, StartLoaded, 0), DataRandom, 0, 0, PixelsTest);
+      drain();
+      run_block(make_cfg(32, 8, 8, RankFixed, 6, StartLoaded, 0), DataRandom, 0, 1, PixelsTest);
+      drain();
 
-    // warm start, then a change of N, then a warm result with zeroed columns
-    run_block(make_cfg(16, 6, 2, RankFixed, 2, StartWarm, 0), DataRandom, 0, 0, 128);
-    run_block(make_cfg(16, 6, 2, RankFixed, 2, StartWarm, 0), DataRandom, 0, 0, 128);
-    run_block(make_cfg(16, 6, 2, RankFixed, 2, StartWarm, 1), DataRandom, 0, 0, 128);
-    run_block(make_cfg(20, 6, 2, RankFixed, 2, StartWarm, 1), DataRandom, 0, 0, 128);
-    run_block(make_cfg(20, 6, 2, RankFixed, 2, StartWarm, 1), DataRandom, 0, 0, 128);
-    run_block(make_cfg(20, 6, 3, RankAdaptive, 2, StartWarm, 0), DataRank, 2, 0, 128);
-    run_block(make_cfg(20, 6, 3, RankAdaptive, 2, StartWarm, 0), DataRandom, 0, 0, 128);
-    drain();
+      // limits of N and K, fixed and adaptive rank, full scale
+      run_block(make_cfg(8, 6, 4, RankAdaptive, 2, StartLoaded, 1), DataRandom, 0, 0, 64);
+      run_block(make_cfg(32, 2, 16, RankFixed, 0, StartLoaded, 0), DataFullScale, 0, 0, 512);
+      run_block(make_cfg(8, 6, 16, RankFixed, 4, StartLoaded, 0), DataFullScale, 0, 0, 2048);
+      run_block(make_cfg(32, 8, 3, RankAdaptive, 3, StartLoaded, 1), DataRandom, 0, 0, 512);
+      drain();
 
-    // enable cleared between blocks clears the warm-valid flag
-    enable_i = 1'b0;
-    @(negedge clk_i);
-    enable_i = 1'b1;
-    model.clear_warm();
-    run_block(make_cfg(20, 6, 3, RankAdaptive, 2, StartWarm, 0), DataRandom, 0, 0, 128);
-    drain();
-    if (warm_valid_o !== model.warm_valid) begin
-      $error("warm-valid flag %b, expected %b", warm_valid_o, model.warm_valid);
-      errors++;
-    end
+      // rank-deficient, all-zero and one-sample blocks in both rank modes
+      run_block(make_cfg(16, 8, 4, RankFixed, 3, StartLoaded, 0), DataRank, 3, 0, 200);
+      run_block(make_cfg(16, 8, 4, RankAdaptive, 3, StartLoaded, 0), DataRank, 1, 0, 200);
+      run_block(make_cfg(24, 5, 2, RankFixed, 2, StartLoaded, 1), DataZero, 0, 0, 64);
+      run_block(make_cfg(24, 5, 2, RankAdaptive, 2, StartLoaded, 1), DataZero, 0, 0, 64);
+      run_block(make_cfg(12, 4, 3, RankFixed, 1, StartLoaded, 0), DataSingle, 0, 0, 64);
+      run_block(make_cfg(12, 4, 3, RankAdaptive, 1, StartLoaded, 0), DataSingle, 0, 0, 64);
+      drain();
 
-    // reset in the middle of a warm solve; the next warm-mode block starts from its page
-    run_block(make_cfg(20, 6, 3, RankAdaptive, 2, StartWarm, 0), DataRandom, 0, 0, 128);
-    repeat (300) @(negedge clk_i);
-    reset_solver();
-    model.reset();
-    block_count--;
-    run_block(make_cfg(20, 6, 3, RankAdaptive, 2, StartWarm, 0), DataRandom, 0, 0, 128);
-    drain();
+      // start vectors spanning fewer directions than K lose the rest to the floor
+      fill_page(1, PageDependent);
+      run_block(make_cfg(32, 8, 2, RankAdaptive, 2, StartLoaded, 1), DataRandom, 0, 0, 128);
+      drain();
+      fill_page(1, PageRandom);
 
-    // random legal blocks back to back, with grant, ready and page stalls
-    grant_random = 1;
-    ready_random = 1;
-    release_delay_max = 3000;
-    for (int b = 0; b < 12; b++) begin
-      data_kind_e data;
-      n = $urandom_range(8, 32);
-      k = $urandom_range(2, (n - 2 < 8) ? n - 2 : 8);
-      cfg = make_cfg(n, k, $urandom_range(1, 6), $urandom_range(0, 1) ? RankAdaptive : RankFixed,
-                     $urandom_range(0, k - 2), $urandom_range(0, 2) != 0 ? StartWarm : StartLoaded,
-                     $urandom_range(0, 1));
-      unique case ($urandom_range(0, 5))
-        0: data = DataRank;
-        1: data = DataFullScale;
-        2: data = DataSingle;
-        default: data = DataRandom;
-      endcase
-      run_block(cfg, data, $urandom_range(1, k), 0, $urandom_range(64, 300));
-    end
-    drain();
-    repeat (50) @(negedge clk_i);
-  endtask
+      // warm start, then a change of N, then a warm result with zeroed columns
+      run_block(make_cfg(16, 6, 2, RankFixed, 2, StartWarm, 0), DataRandom, 0, 0, 128);
+      run_block(make_cfg(16, 6, 2, RankFixed, 2, StartWarm, 0), DataRandom, 0, 0, 128);
+      run_block(make_cfg(16, 6, 2, RankFixed, 2, StartWarm, 1), DataRandom, 0, 0, 128);
+      run_block(make_cfg(20, 6, 2, RankFixed, 2, StartWarm, 1), DataRandom, 0, 0, 128);
+      run_block(make_cfg(20, 6, 2, RankFixed, 2, StartWarm, 1), DataRandom, 0, 0, 128);
+      run_block(make_cfg(20, 6, 3, RankAdaptive, 2, StartWarm, 0), DataRank, 2, 0, 128);
+      run_block(make_cfg(20, 6, 3, RankAdaptive, 2, StartWarm, 0), DataRandom, 0, 0, 128);
+      drain();
+
+      // enable cleared between blocks clears the warm-valid flag
+      enable_i = 1'b0;
+      @(negedge clk_i);
+      enable_i = 1'b1;
+      model.clear_warm();
+      run_block(make_cfg(20, 6, 3, RankAdaptive, 2, StartWarm, 0), DataRandom, 0, 0, 128);
+      drain();
+      if (warm_valid_o !== model.warm_valid) begin
+        $error("warm-valid flag %b, expected %b", warm_valid_o, model.warm_valid);
+        errors++;
+      end
+
+      // reset in the middle of a warm solve; the next warm-mode block starts from its page
+      run_block(make_cfg(20, 6, 3, RankAdaptive, 2, StartWarm, 0), DataRandom, 0, 0, 128);
+      repeat (300) @(negedge clk_i);
+      reset_solver();
+      model.reset();
+      block_count--;
+      run_block(make_cfg(20, 6, 3, RankAdaptive, 2, StartWarm, 0), DataRandom, 0, 0, 128);
+      drain();
+
+      // random legal blocks back to back, with grant, ready and page stalls
+      grant_random = 1;
+      ready_random = 1;
+      release_delay_max = 3000;
+      for (int b = 0; b < 12; b++) begin
+        data_kind_e data;
+        n = $urandom_range(8, 32);
+        k = $urandom_range(2, (n - 2 < 8) ? n - 2 : 8);
+        cfg = make_cfg(n, k, $urandom_range(1, 6), $urandom_range(0, 1) ? RankAdaptive : RankFixed,
+                       $urandom_range(0, k - 2), $urandom_range(0, 2) != 0 ? StartWarm : StartLoaded,
+                       $urandom_range(0, 1));
+        unique case ($urandom_range(0, 5))
+          0: data = DataRank;
+          1: data = DataFullScale;
+          2: data = DataSingle;
+          default: data = DataRandom;
+        endcase
+        run_block(cfg, data, $urandom_range(1, k), 0, $urandom_range(64, 300));
+      end
+      drain();
+      repeat (50) @(negedge clk_i);
+    endtask
+
+  endclass
+
+  bench_steps bench = new();
 
   string vector_path;
 
@@ -833,17 +842,17 @@ module tb_solver;
     col_cfg_i = 'x;
     page_release_i = 1'b0;
     page_release_page_i = 1'b0;
-    fill_page(0, PageCosine);
-    fill_page(1, PageRandom);
+    bench.fill_page(0, PageCosine);
+    bench.fill_page(1, PageRandom);
     repeat (4) @(negedge clk_i);
     rst_ni = 1'b1;
     @(negedge clk_i);
 
     if ($test$plusargs("model")) begin
-      run_model();
+      bench.run_model();
     end else begin
       if (!$value$plusargs("vectors=%s", vector_path)) vector_path = "dv/ecf/tests/cases/solver_vectors.txt";
-      run_vectors(vector_path);
+      bench.run_vectors(vector_path);
     end
 
     if (hold_watch) begin
