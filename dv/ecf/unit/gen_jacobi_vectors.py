@@ -17,8 +17,10 @@ TRACE_LOW = 1 << 28
 TRACE_HIGH = (1 << 29) - 1
 RITZ_MAX = (1 << 24) - 1
 KINDS = ["full", "spread", "deficient", "diagonal", "zero"]
+ROUNDING_LEVEL = 2.0 ** -18
+ROUNDING_FLOOR = 64.0
 
-# an 8 x 8 matrix whose off-diagonal error after five sweeps is far above the rest, in units of 2^-6 of Cn
+# an 8 x 8 matrix that five sweeps left 5.4 times above the rounding level, in units of 2^-6 of Cn
 # (upper triangle by rows), drawn by the testbench's random path with seed 11
 KNOWN_HARD = [
     (5745516755, 0), (2186622373, 136524012), (-784350763, -558215822),
@@ -73,6 +75,55 @@ def hermitian(rng, vectors, kind):
     return h, zero, trace_n
 
 
+def from_eigenvalues(rng, vectors, eigenvalues):
+    """Upper triangle of U diag(eigenvalues) U^H for a random unitary U, trace_n as in hermitian()."""
+    a = rng.standard_normal((vectors, vectors)) + 1j * rng.standard_normal((vectors, vectors))
+    u, r = np.linalg.qr(a)
+    u = u * (np.diag(r) / np.abs(np.diag(r)))
+    m = (u * eigenvalues) @ u.conj().T
+    scale = float(TRACE_LOW) * 64.0 * (1.0 + rng.integers(0, 100) / 100.0) / float(np.sum(eigenvalues))
+    h = [[(0, 0)] * vectors for _ in range(vectors)]
+    for i in range(vectors):
+        for j in range(i, vectors):
+            re = int(round(m[i, j].real * scale))
+            im = 0 if i == j else int(round(m[i, j].imag * scale))
+            h[i][j] = (study.sat(re, H_BITS), study.sat(im, H_BITS))
+    diagonal = sum(h[i][i][0] for i in range(vectors))
+    return h, [False] * VECTORS_MAX, min(max(study.rnd(diagonal, 6), TRACE_LOW), TRACE_HIGH)
+
+
+def clustered(rng, vectors):
+    """Two or three clusters of eigenvalues, each within 10^-3 of its centre."""
+    centres = 10.0 ** (-rng.uniform(0, 3, int(rng.integers(2, 4))))
+    eigenvalues = centres[rng.integers(0, len(centres), vectors)]
+    eigenvalues[:len(centres)] = centres
+    return eigenvalues * (1.0 + 1e-3 * rng.uniform(-1, 1, vectors))
+
+
+def spread60(rng, vectors):
+    """Eigenvalues from 1 down to 10^-6 (60 dB), the ends included and the rest log-uniform."""
+    levels = rng.uniform(0, 1, vectors)
+    levels[0], levels[1] = 0.0, 1.0
+    return 10.0 ** (-6.0 * rng.permutation(levels))
+
+
+def off_diagonal(h, vectors, zero, q, order, ritz):
+    """Largest |(Q^H H Q)[a][b] - delta(a, b) 64 RITZ_a| in units of Cn, and ||H||_F, as the testbench forms them."""
+    active = [j < vectors and not zero[j] for j in range(vectors)]
+    full = np.zeros((vectors, vectors), dtype=complex)
+    for i in range(vectors):
+        for j in range(i, vectors):
+            if active[i] and active[j]:
+                full[i, j] = complex(h[i][j][0], 0 if i == j else h[i][j][1]) / 64.0
+                full[j, i] = full[i, j].conjugate()
+    qm = np.array([[complex(*q[i][j]) for j in range(vectors)] for i in range(vectors)]) * 2.0 ** -26
+    error = qm.conj().T @ full @ qm
+    for p, j in enumerate(order):
+        if j < vectors and active[j]:
+            error[j, j] -= 64.0 * min(study.rnd(ritz[p], 6), RITZ_MAX)
+    return float(np.max(np.abs(error))), float(np.linalg.norm(full))
+
+
 def rank_settings(rng, vectors):
     high = int(rng.integers(0, vectors - 1))
     tau = int(rng.integers(0, 1 << 16)) if rng.integers(4) == 0 else 1 << int(rng.integers(0, 16))
@@ -80,9 +131,15 @@ def rank_settings(rng, vectors):
                 rank_max=high, tau=tau)
 
 
-def write_case(out, index, vectors, kind, h, zero, trace_n, case, xfail):
+def write_case(out, index, vectors, kind, h, zero, trace_n, case):
+    """Writes one case, flagged when the study's result misses the rounding level, and returns the flag."""
     q, order, ritz, zeroed, rank = study.jacobi(h, vectors, zero, trace_n, case, FORMATS)
-    out.write(f"case {index} {vectors} {kind} {int(xfail)}\n")
+    error, norm = off_diagonal(h, vectors, zero, q, order, ritz)
+    above = error > ROUNDING_LEVEL * norm + ROUNDING_FLOOR
+    if above:
+        print(f"case {index} K = {vectors} {kind}: off-diagonal error {error / (ROUNDING_LEVEL * norm + ROUNDING_FLOOR):.3g}"
+              " of the rounding level")
+    out.write(f"case {index} {vectors} {kind} {int(above)}\n")
     out.write(f"cfg {case['adaptive']} {case['rank']} {case['rank_min']} {case['rank_max']} {case['tau']} {trace_n}\n")
     out.write("zero " + " ".join(str(int(z)) for z in zero) + "\n")
     for i in range(vectors):
@@ -94,26 +151,33 @@ def write_case(out, index, vectors, kind, h, zero, trace_n, case, xfail):
     out.write("order " + " ".join(str(o) for o in order) + "\n")
     out.write("ritz " + " ".join(str(min(study.rnd(r, 6), RITZ_MAX)) for r in ritz) + "\n")
     out.write(f"result {zeroed} {rank}\nend\n")
+    return above
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--random", type=int, default=12, help="full-rank and spread matrices for each K")
+    parser.add_argument("--hard-seeds", type=int, nargs="*", default=[2, 3, 4, 5, 6],
+                        help="seeds of the clustered and 60 dB matrices")
+    parser.add_argument("--hard", type=int, default=3, help="clustered and 60 dB matrices of each seed at K = 8")
     parser.add_argument("--out", default="dv/ecf/tests/cases/jacobi_vectors.txt")
     args = parser.parse_args()
 
     rng = np.random.default_rng(args.seed)
     index = 0
+    above = 0
+    command = (f"python3 dv/ecf/unit/gen_jacobi_vectors.py --seed {args.seed} --random {args.random} --hard-seeds "
+               + " ".join(str(seed) for seed in args.hard_seeds) + f" --hard {args.hard} --out {args.out}")
     with open(args.out, "w") as out:
-        out.write(f"# generated by python3 dv/ecf/unit/gen_jacobi_vectors.py --seed {args.seed} --random {args.random}"
-                  f" --out {args.out}, do not edit\n")
+        out.write(f"# generated by {command}, do not edit\n")
         out.write("# H in units of 2^-6 of Cn, Q s1.26, RITZ in units of 2^6 of Cn, results of the bit-exact study\n")
+        out.write("# case index K kind flag, the flag set where the study's result misses the rounding level\n")
         for vectors in range(2, VECTORS_MAX + 1):
             kinds = ["zero", "diagonal", "deficient"] + ["full", "spread"] * (args.random // 2)
             for kind in kinds:
                 h, zero, trace_n = hermitian(rng, vectors, kind)
-                write_case(out, index, vectors, kind, h, zero, trace_n, rank_settings(rng, vectors), False)
+                above += write_case(out, index, vectors, kind, h, zero, trace_n, rank_settings(rng, vectors))
                 index += 1
         if KNOWN_HARD is not None:
             h = [[(0, 0)] * 8 for _ in range(8)]
@@ -123,9 +187,19 @@ def main():
                     h[i][j] = next(entries)
             trace_n = min(max(study.rnd(sum(h[i][i][0] for i in range(8)), 6), TRACE_LOW), TRACE_HIGH)
             case = dict(adaptive=0, rank=6, rank_min=0, rank_max=6, tau=256)
-            write_case(out, index, 8, "full", h, [False] * VECTORS_MAX, trace_n, case, True)
+            above += write_case(out, index, 8, "full", h, [False] * VECTORS_MAX, trace_n, case)
             index += 1
-    print(f"{index} cases written to {args.out}")
+
+        # clustered and 60 dB eigenvalues, each seed its own stream
+        for seed in args.hard_seeds:
+            hard_rng = np.random.default_rng(seed)
+            out.write(f"# seed {seed}\n")
+            for vectors in [8] * args.hard + [6, 7]:
+                for kind, eigenvalues in (("clustered", clustered), ("spread60", spread60)):
+                    h, zero, trace_n = from_eigenvalues(hard_rng, vectors, eigenvalues(hard_rng, vectors))
+                    above += write_case(out, index, vectors, kind, h, zero, trace_n, rank_settings(hard_rng, vectors))
+                    index += 1
+    print(f"{index} cases written to {args.out}, {above} of them above the rounding level")
 
 
 if __name__ == "__main__":

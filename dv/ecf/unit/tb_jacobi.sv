@@ -15,7 +15,6 @@ module tb_jacobi;
   localparam int RsqrtDense = 1 << 16;
   localparam int RsqrtRandom = 40000;
   localparam real UnitaryBound = 2.0 ** (-19);
-  localparam real DiagonalBound = 2.0 ** (-11);
   localparam real RoundingBound = 2.0 ** (-18);
   localparam real DiagonalFloor = 64.0;
   localparam real TraceScale = 2.0 ** 28;
@@ -23,7 +22,7 @@ module tb_jacobi;
   localparam longint TraceHigh = (64'd1 << 29) - 1;
 
   // J(K) of the Rayleigh-Ritz chapter, indexed by K
-  localparam int Latency[VectorsMax+1] = '{0, 0, 189, 572, 572, 974, 974, 1365, 1365};
+  localparam int Latency[VectorsMax+1] = '{0, 0, 154, 572, 572, 1164, 1164, 1897, 1897};
 
   logic clk_i = 1'b0;
   logic rst_ni;
@@ -97,7 +96,6 @@ module tb_jacobi;
   int errors;
   int checks;
   real worst_unitary;
-  real worst_diagonal;
   real worst_rsqrt;
   int latency[VectorsMax+1];
 
@@ -200,7 +198,7 @@ module tb_jacobi;
   int expect_zero_count;
   int expect_rank;
 
-  int known_failures;
+  int flagged_misses;
   int unconverged;
   real worst_rounding;
   int file_cases;
@@ -320,8 +318,8 @@ module tb_jacobi;
       return real'($signed(part)) * 2.0 ** (-QOutFrac);
     endfunction
 
-    // invariants of the returned Q and order in double precision, the bounds missed on a known case are counted
-    task automatic check_invariants(string name, int vectors, bit zero[VectorsMax], bit known);
+    // invariants of the returned Q and order in double precision
+    task automatic check_invariants(string name, int vectors, bit zero[VectorsMax], bit flagged);
       real q_re[VectorsMax][VectorsMax];
       real q_im[VectorsMax][VectorsMax];
       real hq_re[VectorsMax][VectorsMax];
@@ -381,26 +379,25 @@ module tb_jacobi;
           if (error > worst_off) worst_off = error;
         end
       end
-      worst = worst_off / (DiagonalBound * norm + DiagonalFloor);
-      if (worst > worst_diagonal) worst_diagonal = worst;
-      if (worst > 1.0) fail($sformatf("%s K = %0d, Q^H H Q off by %g of its bound", name, vectors, worst));
-
-      // five sweeps leave some matrices above the rounding level, a known case is one of them
+      // rounding level on every solve, missed only where the vector file flags the study's result
       worst = worst_off / (RoundingBound * norm + DiagonalFloor);
-      if (worst > worst_rounding) worst_rounding = worst;
       if (worst > 1.0) begin
         unconverged++;
-        $display("%s: Q^H H Q error %g of the rounding level", name, worst);
+        if (flagged) begin
+          flagged_misses++;
+          $display("%s: Q^H H Q error %g of the rounding level, flagged in the vector file", name, worst);
+        end else begin
+          fail($sformatf("%s K = %0d, Q^H H Q error %g of the rounding level", name, vectors, worst));
+        end
         if ($test$plusargs("dump_unconverged")) begin
           for (int i = 0; i < vectors; i++) begin
             for (int j = i; j < vectors; j++) $display("    (%0d, %0d),", h_re[i][j], h_im[i][j]);
           end
         end
+      end else if (flagged) begin
+        fail($sformatf("%s is flagged above the rounding level but is within it (%g)", name, worst));
       end
-      if (known) begin
-        if (worst > 1.0) known_failures++;
-        else $display("%s: known case within the rounding level", name);
-      end
+      if (!flagged && worst > worst_rounding) worst_rounding = worst;
 
       // sorted order, a permutation, active columns first, then by RITZ; equal RITZ may hide a 30-bit
       // difference, so the index order is checked only for inactive columns
@@ -546,7 +543,7 @@ module tb_jacobi;
       check_invariants(name, vectors, zero, 1'b0);
     endtask
 
-    // cases of the vector file, a known case (flag 1) may miss the Q^H H Q bound
+    // cases of the vector file, a flagged case (flag 1) misses the rounding level in the study
     task automatic run_file(string path);
       int fd;
       string line;
@@ -554,7 +551,7 @@ module tb_jacobi;
       string kind;
       int index;
       int vectors;
-      int known;
+      int flag;
       int values[8];
       longint trace;
       longint re;
@@ -574,7 +571,7 @@ module tb_jacobi;
         if (line.len() == 0 || line[0] == "#") continue;
         void'($sscanf(line, "%s", key));
         if (key == "case") begin
-          if ($sscanf(line, "case %d %d %s %d", index, vectors, kind, known) != 4) fail({"bad line: ", line});
+          if ($sscanf(line, "case %d %d %s %d", index, vectors, kind, flag) != 4) fail({"bad line: ", line});
           foreach (h_re[a, b]) begin
             h_re[a][b] = 0;
             h_im[a][b] = 0;
@@ -629,7 +626,7 @@ module tb_jacobi;
           if (!finished) break;
           check_expected(name);
           if (use_model) check_model(name, vectors, zero, trace, cfg);
-          check_invariants(name, vectors, zero, known != 0);
+          check_invariants(name, vectors, zero, flag != 0);
           file_cases++;
         end else begin
           fail({"bad line: ", line});
@@ -683,9 +680,10 @@ module tb_jacobi;
     for (int vectors = VectorsMin; vectors <= VectorsMax; vectors++) begin
       $display("K = %0d: done %0d cycles after start", vectors, latency[vectors]);
     end
-    $display("%0d vector file cases, %0d known cases above the rounding level", file_cases, known_failures);
-    $display("%0d cases above the rounding level, worst %g of it", unconverged, worst_rounding);
-    $display("worst |Q^H Q - I| %g, worst Q^H H Q error %g of its bound", worst_unitary, worst_diagonal);
+    $display("%0d vector file cases, %0d solves above the rounding level, %0d of them flagged in the file", file_cases,
+             unconverged, flagged_misses);
+    $display("worst Q^H H Q error of the solves not flagged %g of the rounding level", worst_rounding);
+    $display("worst |Q^H Q - I| %g", worst_unitary);
 
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
