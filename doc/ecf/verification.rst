@@ -546,14 +546,20 @@ wrote it in its header.
      - Reciprocal square roots of every input up to 2^16, of each power of two and its neighbours, and of
        40,000 random inputs. Random Hermitian matrices for every K (all-zero, diagonal, rank-deficient, full
        rank and spread), with random zeroed columns carrying full-range values, writes beyond K and a write
-       below the diagonal that must be ignored. The cases of ``dv/ecf/tests/cases/jacobi_vectors.txt``,
-       among them one 8 x 8 matrix that five sweeps leave above the rounding level.
+       below the diagonal that must be ignored. The 156 cases of ``dv/ecf/tests/cases/jacobi_vectors.txt``:
+       106 drawn from seed 1 (every kind above at every K), the 8 x 8 matrix of the bench's seed 11 that five
+       sweeps left 5.4 times above the rounding level, and 50 drawn from seeds 2 to 6, each seed giving three
+       matrices with clustered eigenvalues and three with eigenvalues spread over 60 dB at K = 8, and one of
+       each at K = 6 and 7.
      - The reciprocal square root from the bench's own seed table and integer steps of the Rayleigh-Ritz
-       chapter. The vector file from the study's ``jacobi()``, written by ``dv/ecf/unit/gen_jacobi_vectors.py``.
+       chapter. The vector file from the study's ``jacobi()``, written by ``dv/ecf/unit/gen_jacobi_vectors.py``,
+       which also flags a case whose study result misses the rounding level (none at m + 3 sweeps).
      - Reciprocal square root bit for bit and within 2^-25 relative error. J(K) exactly as the chapter's table
-       for every K. For the vector file Q, order, RITZ, zeroed count and rank bit for bit. For every matrix Q
-       unitary within 2^-19, Q^H H Q diagonal within 2^-11 of the norm of H plus a floor, the order a
-       permutation sorted by RITZ with inactive columns last, rank at most K - 2 and rank 0 for a zero trace.
+       for every K. For the vector file Q, order, RITZ, zeroed count and rank bit for bit. For every solve Q
+       unitary within 2^-19 and Q^H H Q diagonal within the rounding level of the Rayleigh-Ritz chapter
+       (2^-18 of the norm of H plus 64), a flagged case of the file being the only one allowed to miss it.
+       The order a permutation sorted by RITZ with inactive columns last, rank at most K - 2 and rank 0 for a
+       zero trace.
    * - ``tb_filter`` (``cfi_ecf_filter`` and ``cfi_ecf_output``)
      - Blocks of one to six pixels at every N from 8 to 32 and every rank 0 to 6, orthonormal, raw, large and
        unit bases, random, full-scale, extreme, clutter and zero data, gains 0 to 15, random input gaps, basis
@@ -582,6 +588,10 @@ wrote it in its header.
 ``+model``, so those comparisons are not run by ``make test``. The model meets the solver and Rayleigh-Ritz
 unit only through the block-level tests. The filter's own orthogonality check is read by ``tb_filter`` and
 printed, but the bench does not fail on it.
+
+With the Rayleigh-Ritz unit at m + 3 sweeps, ``tb_jacobi`` with seeds 1, 2 and 11 found no solve above the
+rounding level. The largest error was 0.055 of the rounding level and the largest unitarity error
+6.2 · 10^-7, both on the same solves with every seed.
 
 The vector files are written in the formats that the Eigen solver and Rayleigh-Ritz chapters specify (Cn six
 bits wider, a working column of magnitude up to 2^27, vectors in s1.26, Q in s1.28, c and σ in s1.27).
