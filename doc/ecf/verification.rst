@@ -591,7 +591,7 @@ printed, but the bench does not fail on it.
 
 With the Rayleigh-Ritz unit at m + 3 sweeps, ``tb_jacobi`` with seeds 1, 2 and 11 found no solve above the
 rounding level. The largest error was 0.055 of the rounding level and the largest unitarity error
-6.2 · 10^-7, both on the same solves with every seed.
+6.2 · 10^-7, the same with every seed.
 
 The vector files are written in the formats that the Eigen solver and Rayleigh-Ritz chapters specify (Cn six
 bits wider, a working column of magnitude up to 2^27, vectors in s1.26, Q in s1.28, c and σ in s1.27).
