@@ -578,10 +578,15 @@ wrote it in its header.
      - Every value of the header equal to the package
 
 ``tb_solver`` and ``tb_jacobi`` also compare with the transaction-level model when run with ``+model``
-(``tb_solver`` then draws its own random blocks instead of reading the file). No line of the test list passes
-``+model``, so those comparisons are not run by ``make test``. The model meets the solver and Rayleigh-Ritz
-unit only through the block-level tests. The filter's own orthogonality check is read by ``tb_filter`` and
-printed, but the bench does not fail on it.
+(``tb_solver`` then draws its own random blocks instead of reading the file), which the test list does once
+for each (``ecf_solver_unit_model`` and ``ecf_jacobi_unit_model``, seed 2). The filter's own orthogonality
+check is read by ``tb_filter`` and printed, but the bench does not fail on it.
+
+Both benches read their vector files at run time from ``dv/ecf/tests/cases`` (``+vectors=`` names another
+file), so a new vector file needs no new build. They keep their steps as methods of a class declared inside
+the bench module. Verilator inlines a module task at every call and unrolls its fixed loops, and with the
+steps written as module tasks one generated function of each bench took over half an hour to compile. As
+class methods, each step is compiled once, and both benches run in ``make coverage``.
 
 The vector files are written in the formats that the Eigen solver and Rayleigh-Ritz chapters specify (Cn six
 bits wider, a working column of magnitude up to 2^27, vectors in s1.26, Q in s1.28, c and σ in s1.27).
@@ -925,7 +930,7 @@ cover properties are reported but do not fail the target. The figures are in the
 ``dv/ecf/coverage/exclusions.txt`` excludes only the regions under ```ifndef SYNTHESIS``, which hold assertion
 bookkeeping that is never built into the block. No cover bin is excluded.
 
-.. list-table:: Lines left out of the coverage run
+.. list-table:: Tests left out of the coverage run
    :header-rows: 1
    :widths: 45 55
 
