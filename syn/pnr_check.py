@@ -45,6 +45,8 @@ SIGNOFF_LINE = re.compile(
     r"|area (?P<area>[\d.]+))$"
 )
 
+RESET_LOAD = re.compile(r"\.\w+\s*\(\s*rst_ni\s*\)")
+
 ROUTER_DRC_LINE = re.compile(r"^\s*(violation type:|srcs:|bbox =|congestion information:|comment:)")
 
 
@@ -91,7 +93,12 @@ def main():
     for key in ("reset_paths", "cells", "macros", "hold_buffers", "area", "nets", "open_nets", "drc_violations"):
         if key not in figures:
             misses.append(f"no {key} in {signoff.name}")
-    if figures.get("reset_paths") == 0:
+    # a unit whose flops all go without reset leaves the reset input unconnected
+    netlist = results / "6_final.v"
+    reset_loads = 0
+    if netlist.is_file():
+        reset_loads = len(RESET_LOAD.findall(netlist.read_text()))
+    if figures.get("reset_paths") == 0 and reset_loads > 0:
         misses.append("reset is not timed")
     if figures.get("open_nets", 0) > 0:
         misses.append(f"{figures['open_nets']} nets without wires")
@@ -130,7 +137,7 @@ def main():
                    for corner in CORNERS for check in ("setup", "hold"))
     counts = " ".join(f"{key} {figures.get(key)}" for key in
                       ("cells", "hold_buffers", "area", "macros", "nets", "open_nets", "drc_violations"))
-    print(f"{unit}: {counts} {row}")
+    print(f"{unit}: {counts} reset_loads {reset_loads} {row}")
     for miss in misses:
         print(f"{unit}: MISS {miss}")
     return 1 if misses else 0
