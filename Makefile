@@ -9,9 +9,13 @@ ECF_F := rtl/ecf.f
 ECF_TOP := cfi_ecf_top
 TEST_LISTS := dv/tests.list:$(RTL_F):$(TOP) dv/ecf/tests.list:$(ECF_F):$(ECF_TOP)
 
-.PHONY: ci lint test elab tables cases precision-study ecf-cases ecf-precision-study synth synth-cfi synth-ecf synth-ecf-units pnr atan-bound formal clean mutants
+.PHONY: ci lint test elab tables cases precision-study ecf-cases ecf-precision-study ecf-jacobi-study synth synth-cfi synth-ecf synth-ecf-units pnr atan-bound formal clean mutants
 
-ci: lint elab formal coverage mutants test
+# the long checks run side by side, each with its own build folder and a share of the cores, and the tests last
+CI_SHARE ?= 4
+ci: lint elab
+	JOBS=$(CI_SHARE) $(MAKE) -j --output-sync=target MUTANT_FLAGS='--jobs $(CI_SHARE)' formal coverage mutants
+	$(MAKE) test
 
 lint:
 	mkdir -p build
@@ -38,9 +42,7 @@ synth: synth-cfi synth-ecf
 
 # one block's synthesis at the slow corner: reports in build/synth (color flow) or build/synth_ecf
 synth-cfi: SYNTH_OUT = build/synth
-synth-ecf: SYNTH_OUT = build/synth_ecf
-synth-ecf: SYNTH_BLOCK = $(ECF_TOP) $(ECF_F)
-synth-cfi synth-ecf:
+synth-cfi:
 	mkdir -p $(SYNTH_OUT)
 	$(SYNTH_RUN) $(SYNTH_OUT) $$(nproc) $(SYNTH_BLOCK) > $(SYNTH_OUT)/synth.log 2>&1 \
 	  || { tail -20 $(SYNTH_OUT)/synth.log; exit 1; }
@@ -48,6 +50,21 @@ synth-cfi synth-ecf:
 	head -3 $(SYNTH_OUT)/timing.rpt
 	cat $(SYNTH_OUT)/units.rpt
 	grep -c '^Endpoint' $(SYNTH_OUT)/timing.rpt || true
+
+# the eigenvector clutter filter with its units kept, on 4 threads, timed as one netlist; fails on a missed clock
+ECF_SYNTH_OUT := build/synth_ecf
+synth-ecf:
+	mkdir -p $(ECF_SYNTH_OUT)
+	start=$$(date +%s); \
+	$(SYNTH_ECF_RUN) $(ECF_SYNTH_OUT) 4 > $(ECF_SYNTH_OUT)/synth.log 2>&1 \
+	  || { tail -20 $(ECF_SYNTH_OUT)/synth.log; exit 1; }; \
+	echo "wall time $$(( $$(date +%s) - start )) s"
+	cat $(ECF_SYNTH_OUT)/results.rpt $(ECF_SYNTH_OUT)/area.rpt $(ECF_SYNTH_OUT)/memories.rpt
+	cat $(ECF_SYNTH_OUT)/units.rpt
+	slack=$$(awk '$$1 == "worst" {print $$3; exit}' $(ECF_SYNTH_OUT)/timing.rpt); \
+	[ -n "$$slack" ] || { echo "no worst slack in $(ECF_SYNTH_OUT)/timing.rpt"; exit 1; }; \
+	echo "worst setup slack $$slack ps, $$(grep -c '^Endpoint' $(ECF_SYNTH_OUT)/timing.rpt || true) failing endpoints"; \
+	if awk -v slack=$$slack 'BEGIN {exit !(slack < 0)}'; then echo "cfi_ecf_top misses the clock"; exit 1; fi
 
 cases:
 	python3 dv/numpy/clutter_cases.py
@@ -61,6 +78,10 @@ ecf-cases:
 
 ecf-precision-study:
 	python3 dv/ecf/numpy/precision_study.py
+
+# convergence of the Rayleigh-Ritz step's sweeps on random Hermitian matrices of every K
+ecf-jacobi-study:
+	python3 dv/ecf/numpy/precision_study.py --jacobi 200 --jobs $(or $(JOBS),2)
 
 # each unit of the eigenvector clutter filter synthesized alone, with a line of cells, area and slack per unit
 ECF_UNITS := cfi_ecf_ctrl cfi_ecf_ingest cfi_ecf_corner_turn cfi_ecf_correlator cfi_ecf_block_store \
@@ -111,8 +132,15 @@ equiv-cfi equiv-ecf:
 	done; \
 	exit $$status
 
-gate:
-	bash tools/gate_sim.sh
+# each block's synthesized netlist in the simulator: the reset check from X and one top-level test
+.PHONY: gate-cfi gate-ecf
+gate: gate-cfi gate-ecf
+
+gate-cfi:
+	bash tools/gate_sim.sh cfi
+
+gate-ecf:
+	bash tools/gate_sim.sh ecf
 
 netcheck: equiv gate
 
@@ -120,7 +148,7 @@ atan-bound:
 	python3 dv/numpy/atan_bound.py
 
 # one target a proof, so that make -j runs them side by side
-FORMAL_PROOFS := corner_turn ctrl_counters axi_writer ecf_corner_turn ecf_block_store
+FORMAL_PROOFS := corner_turn ctrl_counters axi_writer ecf_corner_turn ecf_block_store ecf_ctrl
 formal: $(addprefix formal-,$(FORMAL_PROOFS))
 
 formal-ecf_%:
