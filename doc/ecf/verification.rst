@@ -3,8 +3,8 @@ Eigenvector clutter filter verification
 
 The block-level testbench drives ``cfi_ecf_top`` through its stream, register and interrupt ports and compares
 everything the block presents with a bit-exact transaction-level model. Unit testbenches check the correlator,
-the eigen solver, the Rayleigh-Ritz unit and the filter at their own ports, formal proofs cover the corner turn
-and the block store, and a set of planted faults measures whether the tests notice a broken design. The model,
+the eigen solver, the Rayleigh-Ritz unit and the filter at their own ports, formal proofs cover the control, the
+corner turn and the block store, and a set of planted faults measures whether the tests notice a broken design. The model,
 the testbenches and the tests were written from the specification chapters, the package and the ports of the
 top, without the RTL bodies of the block. Where the design and the model disagree, the specification decides
 which one is fixed.
@@ -665,7 +665,7 @@ at once if the design still starts unknown.
 Formal proofs
 -------------
 
-``make formal`` runs SymbiYosys on both proofs of the block after those of the color-flow processor. A task
+``make formal`` runs SymbiYosys on the three proofs of the block beside those of the color-flow processor. A task
 that fails, errors or ends undecided makes SymbiYosys exit with an error, which stops the target. The concurrent
 assertions of the modules under proof are part of each proof, beside the harness's own.
 
@@ -698,6 +698,41 @@ the harness keeps the indices of released blocks in release order.
      - BMC cover (yices), 24 steps
      - A second and a third block are read out in full within the depth of the data task, so that depth
        reaches blocks read back to back.
+   * - order
+     - k-induction (yices), induction length 2
+     - Unbounded proof that every beat leaves with the block index and in-block position of its read, that
+       the k-th block read is the k-th released and is walked pixel-major, and that no beat is lost or added.
+       Each sample also carries its position in its block. The prove task's assertions are assumed here, and
+       96 assertions of the harness, invariants included, are proved.
+
+Control
+~~~~~~~
+
+The harness ``cfi_ecf_ctrl_formal`` joins the control unit and the ingest. The APB master is free within the
+protocol, and so are the input stream, the corner turn's grant, the done and saturation events and the solver's
+store reads. The solver releases only a page that a complete, unreleased block captured, and block starts wait
+while six complete blocks are held. The start-basis store is replaced by one with free read data.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 24 64
+
+   * - Task
+     - Engine
+     - Result
+   * - prove
+     - k-induction (yices), induction length 3
+     - Unbounded proof of the four counters (saturation, one step per event, clear on write, a clear meeting an
+       event reads 1, read-back), of the start-page rule at the APB port with the release of a dropped block's
+       page one edge after the dropping beat, of the races of a window write with a block start, a release and
+       a drop, and of the page counts, 41 assertions in all.
+   * - races
+     - BMC cover (yices), 20 steps
+     - A window write on a block start's edge, a write refused on the edge after a dropping beat, and a write
+       accepted on the edge after that.
+   * - counters
+     - BMC cover (yices), 4 steps, free start
+     - Each counter at 0xFFFFFFFF meets an event, with and without a clearing write.
 
 Block store
 ~~~~~~~~~~~
@@ -981,11 +1016,11 @@ bookkeeping that is never built into the block. No cover bin is excluded.
 Not checked
 -----------
 
-* Counter saturation at 0xFFFFFFFF is not reached in a simulation of useful length, and no formal proof covers
-  the block's counters. Only the model's self-test checks its own saturation.
+* Counter saturation at 0xFFFFFFFF is not reached in a simulation of useful length. The control's proof covers
+  it, and the model's self-test checks the model's own saturation.
 * The exact cycle of a counter, status bit, STOPPED or interrupt is not checked, only that it falls within
-  the windows above. The same-edge rules for a counter or status event and its clearing write are checked
-  only as far as the port events decide them.
+  the windows above. The same-edge rule for a status event and its clearing write is checked only as far as
+  the port events decide it. That of a counter is proved in the control's proof.
 * The rule that ``s_axis_tready_o`` is low only between blocks is checked within blocks and in steady state
   (see Input ready). Between blocks outside steady state only the stall bounds of the throughput and reshape
   tests apply.
@@ -1001,8 +1036,10 @@ Not checked
 * The illegal-set tests never decide an illegal request on the edge of a block start.
 * The solver and Rayleigh-Ritz unit testbenches are not compared with the transaction-level model in the
   test list (see Unit testbenches).
-* The corner-turn proofs use shapes below the legal range and prove data order only to 24 cycles. The
-  block-store proof uses a store of 8 samples.
+* The corner-turn proofs use shapes below the legal range, and the unbounded order proof assumes the prove
+  task's assertions. The block-store proof uses a store of 8 samples. The control's proof leaves out the
+  start-basis store's contents, and its release race has no cover trace, because a block takes at least 512
+  beats.
 * The start-basis write at a capturing block start does not decide its own outcome in ``ecf_basis`` (see
   Cover points). An APB access held across the end of reset is tested for a CONTROL write and a FRAMES read
   only.
