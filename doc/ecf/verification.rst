@@ -3,8 +3,8 @@ Eigenvector clutter filter verification
 
 The block-level testbench drives ``cfi_ecf_top`` through its stream, register and interrupt ports and compares
 everything the block presents with a bit-exact transaction-level model. Unit testbenches check the correlator,
-the eigen solver, the Rayleigh-Ritz unit and the filter at their own ports, formal proofs cover the corner turn
-and the block store, and a set of planted faults measures whether the tests notice a broken design. The model,
+the eigen solver, the Rayleigh-Ritz unit and the filter at their own ports, formal proofs cover the control, the
+corner turn and the block store, and a set of planted faults measures whether the tests notice a broken design. The model,
 the testbenches and the tests were written from the specification chapters, the package and the ports of the
 top, without the RTL bodies of the block. Where the design and the model disagree, the specification decides
 which one is fixed.
@@ -57,8 +57,10 @@ plusargs (``+test``, ``+case``, shapes such as ``+frames`` and ``+pixels``, ``+g
        against the block's own configuration, checks every output pixel for orthogonality to the vectors that
        the model published for its block, and reports what is left over at the end.
    * - Timing class
-     - T(N, K, I) and Hold(N, K, I) of the Eigen solver chapter with J(K) of the Rayleigh-Ritz chapter, the
-       steady-state stall T - P·N and the latency bound S + T + N + 64.
+     - T(N, K, I) and Hold(N, K, I) of the Eigen solver chapter with J(K) of the Rayleigh-Ritz chapter, taken
+       from the model, the steady-state stall T - P·N and the latency bound S + T + N + 64.
+   * - Input ready check
+     - Checks ``s_axis_tready_o`` on every edge against the two rules of Input ready below.
    * - Coverage collector
      - The cover groups of the test plan (see Cover points).
    * - DUT wrapper
@@ -106,7 +108,9 @@ The model ``cfi_ecf_model`` holds the shadow registers, the active set and the c
 framing check, the start-basis store with a record of which bytes have been written since power-up, the
 counters and interrupt status, the STOPPED report and the warm-valid flag. For each accepted beat it opens,
 fills, drops or discards a block exactly as the Interface chapter's framing table describes, and it keeps every
-complete block with its captured configuration and start page until its last beat has left.
+complete block with its captured configuration and start page until its last beat has left. A dropped block
+holds its start page on exactly the edges that the Interface chapter states for a drop by a beat and for a drop
+by clearing ENABLE.
 
 The numeric chain is bit-exact and follows the arithmetic chapters: the exact correlation sums and trace of the
 Correlator chapter, the normalization, iterations, Gram-Schmidt passes, floor, reciprocal square root, products
@@ -142,6 +146,26 @@ the rails, for a block whose start page was not fully written, and for a block w
 still open (see below). The test's summary line prints how many pixels were checked and skipped and the
 closest approach to the bound.
 
+Input ready
+~~~~~~~~~~~
+
+The input ready check applies two rules of the Interface chapter (Throughput and latency) on every edge out
+of reset, each decided from the model's state before that edge:
+
+* Within a block ``s_axis_tready_o`` is high. The rule covers every edge after the one that accepts a block
+  start, up to and including the one that accepts the block's last beat, or the edge that drops the block.
+  It holds in every test, whatever the configuration and the output ready.
+* In steady state ``s_axis_tready_o`` is high, whether a beat is offered or not. Steady state holds on an edge
+  when every block accepted and not yet fully output (the open one included), the active set and a legal
+  pending set all have the same N, P and K, each has T(N, K, I) ≤ P·N, and ``m_axis_tready_i`` has been high
+  on every edge since the oldest of those blocks was accepted, this edge included. With no block in the
+  pipeline only the sets count. A change of N, P or K therefore ends steady state until every block of the
+  old shape has left, which leaves out the commit stall that the Interface chapter allows, and an output stall
+  ends it until every block accepted before the stall has left.
+
+Each test prints how many edges each rule covered. The throughput tests with T(N, K, I) ≤ P·N fail when the
+steady-state rule did not cover every edge from their first accepted beat to their last.
+
 Windows left open by the specification
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -168,12 +192,9 @@ window, a counter is compared with a range and a bit is masked.
        Both pins are left unchecked for two cycles after an IRQ_ENABLE write.
    * - STOPPED when ENABLE is set again
      - A stop report due within eight cycles before ENABLE was set again may or may not land.
-   * - Start page after a dropped block
-     - In use on the edge of the dropping beat, open for the eight edges after it. The Interface chapter
-       names two cycles, so this window is wider than the specification needs.
    * - Start page held by a complete block
-     - In use until the earliest edge on which its basis can be published (the edge of its last beat plus
-       P·N plus T(N, K, I)), and open from then until its first output beat is taken.
+     - In use up to and including the earliest edge on which its basis can be published (the edge of its
+       last beat plus P·N plus T(N, K, I)), and open after it until its first output beat is taken.
    * - Refused start-basis write inside a window
      - The model follows PSLVERR and updates its copy of the store to match.
    * - Warm-valid flag and the start a block takes
@@ -235,12 +256,20 @@ the long last frame and the all-zero block).
        ``_n16_p256_i8``, ``ecf_throughput_random_1`` to ``_3``
      - Back-to-back blocks of one set with T(N, K, I) ≤ P·N (the random lines draw such a set over the full
        range), no gaps, output always ready
-     - TREADY never low while a beat is offered
+     - TREADY never low while a beat is offered, and the steady-state rule of Input ready on every edge from
+       the first beat to the last
      -
-   * - ``ecf_throughput_n16_p256_i16``, ``_n8_p128_i16``, ``_small_stall``, ``_random_stall``
+   * - ``ecf_throughput_solve_equals_block``, ``_n8``
+     - Five and eight back-to-back blocks of a set with T(N, K, I) = P·N exactly, output always ready. The test
+       searches N, K and I from N = 16, K = 6 (N = 8, K = 4 in ``_n8``) with the model's T(N, K, I) until
+       T is a multiple of N and P = T / N is legal, so the set follows the formula.
+     - As above, and every output beat through the model
+     -
+   * - ``ecf_throughput_n16_p256_i16``, ``_n8_p128_i16``, ``_small_stall``, ``_small_i8``,
+       ``_random_stall``
      - Back-to-back blocks of a set with T(N, K, I) > P·N
-     - Input stall at most T - P·N per block in total, and from the third block on at most T - P·N between
-       block completions. Only the upper bound is checked.
+     - Input stall at most T - P·N between any two block completions, and exactly T - P·N between every pair
+       after the first block that stalls. The test fails when no block reaches that steady state.
      -
    * - ``ecf_latency_n32_k8_i8``
      - A lone block at N = 32, P = 512, K = 8, I = 8, k = 4 with nothing after it, twice
@@ -385,6 +414,13 @@ the long last frame and the all-zero block).
        block in flight, and on the edge of a block start
      - PSLVERR and BASIS for every refused write, reads of unmapped offsets zero with PSLVERR, both pages
        free after a stop
+     -
+   * - ``ecf_basis_drop_page``
+     - A partial block dropped by a write clearing ENABLE, with a start-basis write to its page two to four
+       edges later, and a partial block dropped by a block start that applies a request for the other page,
+       with the write zero to three edges after the block start
+     - PSLVERR exactly while the Interface chapter says the dropped block holds its page, STATUS[3] and
+       STATUS[4] after each write
      -
    * - ``ecf_reset``
      - Reset with nothing in flight, with a block open and blocks in the pipeline, and with the output held
@@ -629,7 +665,7 @@ at once if the design still starts unknown.
 Formal proofs
 -------------
 
-``make formal`` runs SymbiYosys on both proofs of the block after those of the color-flow processor. A task
+``make formal`` runs SymbiYosys on the three proofs of the block beside those of the color-flow processor. A task
 that fails, errors or ends undecided makes SymbiYosys exit with an error, which stops the target. The concurrent
 assertions of the modules under proof are part of each proof, beside the harness's own.
 
@@ -662,6 +698,41 @@ the harness keeps the indices of released blocks in release order.
      - BMC cover (yices), 24 steps
      - A second and a third block are read out in full within the depth of the data task, so that depth
        reaches blocks read back to back.
+   * - order
+     - k-induction (yices), induction length 2
+     - Unbounded proof that every beat leaves with the block index and in-block position of its read, that
+       the k-th block read is the k-th released and is walked pixel-major, and that no beat is lost or added.
+       Each sample also carries its position in its block. The prove task's assertions are assumed here, and
+       96 assertions of the harness, invariants included, are proved.
+
+Control
+~~~~~~~
+
+The harness ``cfi_ecf_ctrl_formal`` joins the control unit and the ingest. The APB master is free within the
+protocol, and so are the input stream, the corner turn's grant, the done and saturation events and the solver's
+store reads. The solver releases only a page that a complete, unreleased block captured, and block starts wait
+while six complete blocks are held. The start-basis store is replaced by one with free read data.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 24 64
+
+   * - Task
+     - Engine
+     - Result
+   * - prove
+     - k-induction (yices), induction length 3
+     - Unbounded proof of the four counters (saturation, one step per event, clear on write, a clear meeting an
+       event reads 1, read-back), of the start-page rule at the APB port with the release of a dropped block's
+       page one edge after the dropping beat, of the races of a window write with a block start, a release and
+       a drop, and of the page counts, 41 assertions in all.
+   * - races
+     - BMC cover (yices), 20 steps
+     - A window write on a block start's edge, a write refused on the edge after a dropping beat, and a write
+       accepted on the edge after that.
+   * - counters
+     - BMC cover (yices), 4 steps, free start
+     - Each counter at 0xFFFFFFFF meets an event, with and without a clearing write.
 
 Block store
 ~~~~~~~~~~~
@@ -945,15 +1016,16 @@ bookkeeping that is never built into the block. No cover bin is excluded.
 Not checked
 -----------
 
-* Counter saturation at 0xFFFFFFFF is not reached in a simulation of useful length, and no formal proof covers
-  the block's counters. Only the model's self-test checks its own saturation.
+* Counter saturation at 0xFFFFFFFF is not reached in a simulation of useful length. The control's proof covers
+  it, and the model's self-test checks the model's own saturation.
 * The exact cycle of a counter, status bit, STOPPED or interrupt is not checked, only that it falls within
-  the windows above. The same-edge rules for a counter or status event and its clearing write are checked
-  only as far as the port events decide them.
-* The rule that ``s_axis_tready_o`` is low only in reset and between blocks has no assertion. It is checked
-  as no stall in the throughput tests and as the stall bounds of the throughput and reshape tests.
-* The latency bound is checked only in the three latency tests, and the steady-state stall only as an upper
-  bound.
+  the windows above. The same-edge rule for a status event and its clearing write is checked only as far as
+  the port events decide it. That of a counter is proved in the control's proof.
+* The rule that ``s_axis_tready_o`` is low only between blocks is checked within blocks and in steady state
+  (see Input ready). Between blocks outside steady state only the stall bounds of the throughput and reshape
+  tests apply.
+* The latency bound is checked only in the three latency tests, and the steady-state stall of small blocks
+  only in the throughput tests.
 * When an ENABLE-low cycle falls inside a publication window, either start of the next block is accepted.
 * The orthogonality check of the scoreboard skips pixels on the rails, blocks with unwritten start words and
   blocks with two candidate results.
@@ -964,8 +1036,10 @@ Not checked
 * The illegal-set tests never decide an illegal request on the edge of a block start.
 * The solver and Rayleigh-Ritz unit testbenches are not compared with the transaction-level model in the
   test list (see Unit testbenches).
-* The corner-turn proofs use shapes below the legal range and prove data order only to 24 cycles. The
-  block-store proof uses a store of 8 samples.
+* The corner-turn proofs use shapes below the legal range, and the unbounded order proof assumes the prove
+  task's assertions. The block-store proof uses a store of 8 samples. The control's proof leaves out the
+  start-basis store's contents, and its release race has no cover trace, because a block takes at least 512
+  beats.
 * The start-basis write at a capturing block start does not decide its own outcome in ``ecf_basis`` (see
   Cover points). An APB access held across the end of reset is tested for a CONTROL write and a FRAMES read
   only.
