@@ -412,8 +412,8 @@ the long last frame and the all-zero block).
        first output beat, part way through a block on the output with output ready at 15 to 60 %, inside an
        APB transfer (in its setup phase, on the edge that ends it or in its access phase), and with a commit
        pending or on the edge of its COMMIT write. Every point comes up once, the rest at random. Reset falls on
-       a clock edge or at any 100 ps step inside a cycle, is held for 1 to 24 cycles (one round in ten 40 to
-       300) and is released on an edge. A beat with random TUSER and an APB access are offered from the
+       a clock edge or at any 100 ps step inside a cycle, spans 1 to 25 clock edges (one round in ten 41 to
+       301) and is released on an edge. A beat with random TUSER and an APB access are offered from the
        releasing edge or one edge later. Traffic then resumes with the reset set, a new random set, or the
        previous N and K in warm mode, sometimes after beats of the lost block without its block start.
        ``_2`` adds 10 % input gaps, ``_backpressure`` runs with output ready at 40 %, long stalls and 20 %
@@ -429,8 +429,9 @@ the long last frame and the all-zero block).
      - A random legal set and random traffic, then one illegal set of each kind in random order: N below 8 or
        above 32, P below 64 or above 2,048, P·N above 16,384, K below 2 or above 8, K above N - 2, I of 0 or
        above 16, k above K - 2 in fixed and in adaptive rank, k_max above K - 2, k_min above K - 2, and k_min
-       above k_max. Each is committed part way into a block, while disabled, with ENABLE and COMMIT in one
-       write, or by the shadow write that makes a pending legal request illegal. New legal sets are committed
+       above k_max. Each is committed in one of four ways, each taken at least three times a run: part way into
+       a block, while disabled, with ENABLE and COMMIT in one write, or by the shadow write that makes a
+       pending legal request illegal. New legal sets are committed
        between them, while enabled and while disabled, and a block shaped as the refused set sometimes follows.
        ``_2`` runs with output ready at 60 %, long stalls and 20 % input gaps, ``_3`` with eight more
        illegal sets and P·N up to 8,192.

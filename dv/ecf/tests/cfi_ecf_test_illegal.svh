@@ -39,6 +39,15 @@ class cfi_ecf_test_illegal extends cfi_ecf_test_random;
     endcase
   endfunction
 
+  static function string meet_name(int meet);
+    case (meet)
+      MeetInBlock: return "under a block";
+      MeetDisabled: return "while disabled";
+      MeetEnableCommit: return "with ENABLE and COMMIT in one write";
+      default: return "by a shadow write behind a legal request";
+    endcase
+  endfunction
+
   static function int min_of(int a, int b);
     return a < b ? a : b;
   endfunction
@@ -184,10 +193,7 @@ class cfi_ecf_test_illegal extends cfi_ecf_test_random;
     if (cfi_ecf_tb_cfg::legal(bad) || cfi_ecf_cfg_legal(bad))
       error($sformatf("test: set meant to be illegal (%s) passes a legality check: %s", kind_name(kind),
                       cfi_ecf_cfg_string(bad)));
-    what = $sformatf("illegal set (%s, %s) %s", kind_name(kind),
-                     meet == MeetInBlock ? "under a block" : meet == MeetDisabled ? "while disabled" :
-                     meet == MeetEnableCommit ? "with ENABLE and COMMIT in one write" :
-                     "by a shadow write behind a legal request", cfi_ecf_cfg_string(bad));
+    what = $sformatf("illegal set (%s, %s) %s", kind_name(kind), meet_name(meet), cfi_ecf_cfg_string(bad));
     $display("illegal: %s", what);
     kinds_seen[kind]++;
     meets_seen[meet]++;
@@ -297,6 +303,7 @@ class cfi_ecf_test_illegal extends cfi_ecf_test_random;
 
   task body();
     int kinds[$];
+    int meets[$];
     random_cfg = new();
     noise_turn = new(1);
     env.driver.gap_percent = arg("gaps", $urandom_range(0, 15));
@@ -316,19 +323,22 @@ class cfi_ecf_test_illegal extends cfi_ecf_test_random;
     join_none
     traffic(cfg, 1);
 
-    // every kind once, in random order and meeting the block at random, with legal commits between
+    // every kind once and every way of meeting the block in turn, both in random order, with legal commits
+    // between
     for (int kind = 0; kind < Kinds; kind++) kinds.push_back(kind);
     repeat (arg("extra", 0)) kinds.push_back($urandom_range(0, Kinds - 1));
     kinds.shuffle();
+    foreach (kinds[i]) meets.push_back(i % Meets);
+    meets.shuffle();
     foreach (kinds[i]) begin
       if ($urandom_range(0, 2) == 0) legal_commit();
-      illegal(kinds[i], $urandom_range(0, Meets - 1));
+      illegal(kinds[i], meets[i]);
     end
     legal_commit();
     env.wait_drained();
     stop_bus_noise = 1;
     $display("illegal: %0d requests refused, %0d legal sets applied", refused, applied);
-    for (int meet = 0; meet < Meets; meet++) $display("illegal: way %0d taken %0d times", meet, meets_seen[meet]);
+    for (int meet = 0; meet < Meets; meet++) $display("illegal: %0d requests %s", meets_seen[meet], meet_name(meet));
     if (refused != kinds.size()) error($sformatf("%0d refusals seen for %0d illegal sets", refused, kinds.size()));
   endtask
 

@@ -119,9 +119,9 @@ class cfi_ecf_test_reset_random extends cfi_ecf_test_random;
     #0.1;
   endtask
 
-  // rst_ni falls fall_ps (a multiple of 100 ps) after now (blocking, so the flops reset at once), or on the next clock edge after its
-  // transfers when fall_ps is 0, or after the current edge when fall_ps is negative. It is held for hold edges
-  // and released after a clock edge, on which the task returns. The source is emptied in reset.
+  // rst_ni falls fall_ps after now (a multiple of 100 ps, blocking, so the flops reset at once), after the
+  // next clock edge when fall_ps is 0, or after the current edge when it is negative. Reset spans hold + 1
+  // clock edges and is released after the last, on which the task returns. The source is emptied in reset.
   task pulse(int fall_ps, int hold, output realtime release_time);
     if (fall_ps < 0) begin
       env.clock_vif.rst_n <= 1'b0;
@@ -157,7 +157,7 @@ class cfi_ecf_test_reset_random extends cfi_ecf_test_random;
   endfunction
 
   static function int hold_time();
-    return $urandom_range(0, 9) == 0 ? $urandom_range(40, 300) : $urandom_range(1, 24);
+    return $urandom_range(0, 9) == 0 ? $urandom_range(40, 300) : $urandom_range(0, 24);
   endfunction
 
   // a beat offered from the releasing edge is taken on the second edge after it, when TREADY has risen
@@ -170,8 +170,8 @@ class cfi_ecf_test_reset_random extends cfi_ecf_test_random;
     env.in_vif.tdata <= beat.tdata;
     env.in_vif.tuser <= beat.tuser;
     @(posedge env.clock_vif.clk);
-    if (env.in_vif.tready !== 1'b0) error($sformatf("reset %0d: TREADY %b on the edge that ends reset", resets,
-                                                    env.in_vif.tready));
+    if (env.in_vif.tready !== 1'b0)
+      error($sformatf("reset %0d: TREADY %b before the first edge with rst_ni high", resets, env.in_vif.tready));
     @(posedge env.clock_vif.clk);
     taken = env.in_vif.tready === 1'b1;
     if (!taken) begin
