@@ -3,8 +3,8 @@ Eigenvector clutter filter verification
 
 The block-level testbench drives ``cfi_ecf_top`` through its stream, register and interrupt ports and compares
 everything the block presents with a bit-exact transaction-level model. Unit testbenches check the correlator,
-the eigen solver, the Rayleigh-Ritz unit and the filter at their own ports, formal proofs cover the corner turn
-and the block store, and a set of planted faults measures whether the tests notice a broken design. The model,
+the eigen solver, the Rayleigh-Ritz unit and the filter at their own ports, formal proofs cover the control, the
+corner turn and the block store, and a set of planted faults measures whether the tests notice a broken design. The model,
 the testbenches and the tests were written from the specification chapters, the package and the ports of the
 top, without the RTL bodies of the block. Where the design and the model disagree, the specification decides
 which one is fixed.
@@ -448,8 +448,8 @@ the long last frame and the all-zero block).
        first output beat, part way through a block on the output with output ready at 15 to 60 %, inside an
        APB transfer (in its setup phase, on the edge that ends it or in its access phase), and with a commit
        pending or on the edge of its COMMIT write. Every point comes up once, the rest at random. Reset falls on
-       a clock edge or at any 100 ps step inside a cycle, is held for 1 to 24 cycles (one round in ten 40 to
-       300) and is released on an edge. A beat with random TUSER and an APB access are offered from the
+       a clock edge or at any 100 ps step inside a cycle, spans 1 to 25 clock edges (one round in ten 41 to
+       301) and is released on an edge. A beat with random TUSER and an APB access are offered from the
        releasing edge or one edge later. Traffic then resumes with the reset set, a new random set, or the
        previous N and K in warm mode, sometimes after beats of the lost block without its block start.
        ``_2`` adds 10 % input gaps, ``_backpressure`` runs with output ready at 40 %, long stalls and 20 %
@@ -465,8 +465,9 @@ the long last frame and the all-zero block).
      - A random legal set and random traffic, then one illegal set of each kind in random order: N below 8 or
        above 32, P below 64 or above 2,048, P·N above 16,384, K below 2 or above 8, K above N - 2, I of 0 or
        above 16, k above K - 2 in fixed and in adaptive rank, k_max above K - 2, k_min above K - 2, and k_min
-       above k_max. Each is committed part way into a block, while disabled, with ENABLE and COMMIT in one
-       write, or by the shadow write that makes a pending legal request illegal. New legal sets are committed
+       above k_max. Each is committed in one of four ways, each taken at least three times a run: part way into
+       a block, while disabled, with ENABLE and COMMIT in one write, or by the shadow write that makes a
+       pending legal request illegal. New legal sets are committed
        between them, while enabled and while disabled, and a block shaped as the refused set sometimes follows.
        ``_2`` runs with output ready at 60 %, long stalls and 20 % input gaps, ``_3`` with eight more
        illegal sets and P·N up to 8,192.
@@ -582,14 +583,20 @@ wrote it in its header.
      - Reciprocal square roots of every input up to 2^16, of each power of two and its neighbours, and of
        40,000 random inputs. Random Hermitian matrices for every K (all-zero, diagonal, rank-deficient, full
        rank and spread), with random zeroed columns carrying full-range values, writes beyond K and a write
-       below the diagonal that must be ignored. The cases of ``dv/ecf/tests/cases/jacobi_vectors.txt``,
-       among them one 8 x 8 matrix that five sweeps leave above the rounding level.
+       below the diagonal that must be ignored. The 156 cases of ``dv/ecf/tests/cases/jacobi_vectors.txt``:
+       106 drawn from seed 1 (every kind above at every K), the 8 x 8 matrix of the bench's seed 11 that five
+       sweeps left 5.4 times above the rounding level, and 50 drawn from seeds 2 to 6, each seed giving three
+       matrices with clustered eigenvalues and three with eigenvalues spread over 60 dB at K = 8, and one of
+       each at K = 6 and 7.
      - The reciprocal square root from the bench's own seed table and integer steps of the Rayleigh-Ritz
-       chapter. The vector file from the study's ``jacobi()``, written by ``dv/ecf/unit/gen_jacobi_vectors.py``.
+       chapter. The vector file from the study's ``jacobi()``, written by ``dv/ecf/unit/gen_jacobi_vectors.py``,
+       which also flags a case whose study result misses the rounding level (none at m + 3 sweeps).
      - Reciprocal square root bit for bit and within 2^-25 relative error. J(K) exactly as the chapter's table
-       for every K. For the vector file Q, order, RITZ, zeroed count and rank bit for bit. For every matrix Q
-       unitary within 2^-19, Q^H H Q diagonal within 2^-11 of the norm of H plus a floor, the order a
-       permutation sorted by RITZ with inactive columns last, rank at most K - 2 and rank 0 for a zero trace.
+       for every K. For the vector file Q, order, RITZ, zeroed count and rank bit for bit. For every solve Q
+       unitary within 2^-19 and Q^H H Q diagonal within the rounding level of the Rayleigh-Ritz chapter
+       (2^-18 of the norm of H plus 64), a flagged case of the file being the only one allowed to miss it.
+       The order a permutation sorted by RITZ with inactive columns last, rank at most K - 2 and rank 0 for a
+       zero trace.
    * - ``tb_filter`` (``cfi_ecf_filter`` and ``cfi_ecf_output``)
      - Blocks of one to six pixels at every N from 8 to 32 and every rank 0 to 6, orthonormal, raw, large and
        unit bases, random, full-scale, extreme, clutter and zero data, gains 0 to 15, random input gaps, basis
@@ -614,10 +621,19 @@ wrote it in its header.
      - Every value of the header equal to the package
 
 ``tb_solver`` and ``tb_jacobi`` also compare with the transaction-level model when run with ``+model``
-(``tb_solver`` then draws its own random blocks instead of reading the file). No line of the test list passes
-``+model``, so those comparisons are not run by ``make test``. The model meets the solver and Rayleigh-Ritz
-unit only through the block-level tests. The filter's own orthogonality check is read by ``tb_filter`` and
-printed, but the bench does not fail on it.
+(``tb_solver`` then draws its own random blocks instead of reading the file), which the test list does once
+for each (``ecf_solver_unit_model`` and ``ecf_jacobi_unit_model``, seed 2). The filter's own orthogonality
+check is read by ``tb_filter`` and printed, but the bench does not fail on it.
+
+Both benches read their vector files at run time from ``dv/ecf/tests/cases`` (``+vectors=`` names another
+file), so a new vector file needs no new build. They keep their steps as methods of a class declared inside
+the bench module. Verilator inlines a module task at every call and unrolls its fixed loops, and with the
+steps written as module tasks one generated function of each bench took over half an hour to compile. As
+class methods, each step is compiled once, and both benches run in ``make coverage``.
+
+With the Rayleigh-Ritz unit at m + 3 sweeps, ``tb_jacobi`` with seeds 1, 2 and 11 found no solve above the
+rounding level. The largest error was 0.055 of the rounding level and the largest unitarity error
+6.2 · 10^-7, the same with every seed.
 
 The vector files are written in the formats that the Eigen solver and Rayleigh-Ritz chapters specify (Cn six
 bits wider, a working column of magnitude up to 2^27, vectors in s1.26, Q in s1.28, c and σ in s1.27).
@@ -665,7 +681,7 @@ at once if the design still starts unknown.
 Formal proofs
 -------------
 
-``make formal`` runs SymbiYosys on both proofs of the block after those of the color-flow processor. A task
+``make formal`` runs SymbiYosys on the three proofs of the block beside those of the color-flow processor. A task
 that fails, errors or ends undecided makes SymbiYosys exit with an error, which stops the target. The concurrent
 assertions of the modules under proof are part of each proof, beside the harness's own.
 
@@ -698,6 +714,41 @@ the harness keeps the indices of released blocks in release order.
      - BMC cover (yices), 24 steps
      - A second and a third block are read out in full within the depth of the data task, so that depth
        reaches blocks read back to back.
+   * - order
+     - k-induction (yices), induction length 2
+     - Unbounded proof that every beat leaves with the block index and in-block position of its read, that
+       the k-th block read is the k-th released and is walked pixel-major, and that no beat is lost or added.
+       Each sample also carries its position in its block. The prove task's assertions are assumed here, and
+       96 assertions of the harness, invariants included, are proved.
+
+Control
+~~~~~~~
+
+The harness ``cfi_ecf_ctrl_formal`` joins the control unit and the ingest. The APB master is free within the
+protocol, and so are the input stream, the corner turn's grant, the done and saturation events and the solver's
+store reads. The solver releases only a page that a complete, unreleased block captured, and block starts wait
+while six complete blocks are held. The start-basis store is replaced by one with free read data.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 24 64
+
+   * - Task
+     - Engine
+     - Result
+   * - prove
+     - k-induction (yices), induction length 3
+     - Unbounded proof of the four counters (saturation, one step per event, clear on write, a clear meeting an
+       event reads 1, read-back), of the start-page rule at the APB port with the release of a dropped block's
+       page one edge after the dropping beat, of the races of a window write with a block start, a release and
+       a drop, and of the page counts, 41 assertions in all.
+   * - races
+     - BMC cover (yices), 20 steps
+     - A window write on a block start's edge, a write refused on the edge after a dropping beat, and a write
+       accepted on the edge after that.
+   * - counters
+     - BMC cover (yices), 4 steps, free start
+     - Each counter at 0xFFFFFFFF meets an event, with and without a clearing write.
 
 Block store
 ~~~~~~~~~~~
@@ -961,7 +1012,7 @@ cover properties are reported but do not fail the target. The figures are in the
 ``dv/ecf/coverage/exclusions.txt`` excludes only the regions under ```ifndef SYNTHESIS``, which hold assertion
 bookkeeping that is never built into the block. No cover bin is excluded.
 
-.. list-table:: Lines left out of the coverage run
+.. list-table:: Tests left out of the coverage run
    :header-rows: 1
    :widths: 45 55
 
@@ -981,11 +1032,11 @@ bookkeeping that is never built into the block. No cover bin is excluded.
 Not checked
 -----------
 
-* Counter saturation at 0xFFFFFFFF is not reached in a simulation of useful length, and no formal proof covers
-  the block's counters. Only the model's self-test checks its own saturation.
+* Counter saturation at 0xFFFFFFFF is not reached in a simulation of useful length. The control's proof covers
+  it, and the model's self-test checks the model's own saturation.
 * The exact cycle of a counter, status bit, STOPPED or interrupt is not checked, only that it falls within
-  the windows above. The same-edge rules for a counter or status event and its clearing write are checked
-  only as far as the port events decide them.
+  the windows above. The same-edge rule for a status event and its clearing write is checked only as far as
+  the port events decide it. That of a counter is proved in the control's proof.
 * The rule that ``s_axis_tready_o`` is low only between blocks is checked within blocks and in steady state
   (see Input ready). Between blocks outside steady state only the stall bounds of the throughput and reshape
   tests apply.
@@ -1001,8 +1052,10 @@ Not checked
 * The illegal-set tests never decide an illegal request on the edge of a block start.
 * The solver and Rayleigh-Ritz unit testbenches are not compared with the transaction-level model in the
   test list (see Unit testbenches).
-* The corner-turn proofs use shapes below the legal range and prove data order only to 24 cycles. The
-  block-store proof uses a store of 8 samples.
+* The corner-turn proofs use shapes below the legal range, and the unbounded order proof assumes the prove
+  task's assertions. The block-store proof uses a store of 8 samples. The control's proof leaves out the
+  start-basis store's contents, and its release race has no cover trace, because a block takes at least 512
+  beats.
 * The start-basis write at a capturing block start does not decide its own outcome in ``ecf_basis`` (see
   Cover points). An APB access held across the end of reset is tested for a CONTROL write and a FRAMES read
   only.
