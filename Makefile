@@ -42,9 +42,7 @@ synth: synth-cfi synth-ecf
 
 # one block's synthesis at the slow corner: reports in build/synth (color flow) or build/synth_ecf
 synth-cfi: SYNTH_OUT = build/synth
-synth-ecf: SYNTH_OUT = build/synth_ecf
-synth-ecf: SYNTH_BLOCK = $(ECF_TOP) $(ECF_F)
-synth-cfi synth-ecf:
+synth-cfi:
 	mkdir -p $(SYNTH_OUT)
 	$(SYNTH_RUN) $(SYNTH_OUT) $$(nproc) $(SYNTH_BLOCK) > $(SYNTH_OUT)/synth.log 2>&1 \
 	  || { tail -20 $(SYNTH_OUT)/synth.log; exit 1; }
@@ -52,6 +50,21 @@ synth-cfi synth-ecf:
 	head -3 $(SYNTH_OUT)/timing.rpt
 	cat $(SYNTH_OUT)/units.rpt
 	grep -c '^Endpoint' $(SYNTH_OUT)/timing.rpt || true
+
+# the eigenvector clutter filter with its units kept, on 4 threads, timed as one netlist; fails on a missed clock
+ECF_SYNTH_OUT := build/synth_ecf
+synth-ecf:
+	mkdir -p $(ECF_SYNTH_OUT)
+	start=$$(date +%s); \
+	$(SYNTH_ECF_RUN) $(ECF_SYNTH_OUT) 4 > $(ECF_SYNTH_OUT)/synth.log 2>&1 \
+	  || { tail -20 $(ECF_SYNTH_OUT)/synth.log; exit 1; }; \
+	echo "wall time $$(( $$(date +%s) - start )) s"
+	cat $(ECF_SYNTH_OUT)/results.rpt $(ECF_SYNTH_OUT)/area.rpt $(ECF_SYNTH_OUT)/memories.rpt
+	cat $(ECF_SYNTH_OUT)/units.rpt
+	slack=$$(awk '$$1 == "worst" {print $$3; exit}' $(ECF_SYNTH_OUT)/timing.rpt); \
+	[ -n "$$slack" ] || { echo "no worst slack in $(ECF_SYNTH_OUT)/timing.rpt"; exit 1; }; \
+	echo "worst setup slack $$slack ps, $$(grep -c '^Endpoint' $(ECF_SYNTH_OUT)/timing.rpt || true) failing endpoints"; \
+	if awk -v slack=$$slack 'BEGIN {exit !(slack < 0)}'; then echo "cfi_ecf_top misses the clock"; exit 1; fi
 
 cases:
 	python3 dv/numpy/clutter_cases.py
@@ -88,11 +101,12 @@ synth-ecf-units:
 	exit $$status
 
 # layout of each unit of both blocks, or of those named by UNITS; pnr-ecf lays out the eigenvector clutter
-# filter's alone. The solver is laid out as its sub-units, which the synthesis chapter lists.
+# filter's alone. The correlator is laid out as its widest lane and the solver as its sub-units, which the
+# synthesis chapter lists.
 CFI_PNR_UNITS := cfi_ctrl cfi_ingest cfi_corner_turn cfi_wall_filter cfi_autocorr cfi_spatial_avg cfi_estimator \
   cfi_postproc cfi_axi_writer
 ECF_PNR_UNITS := cfi_ecf_output cfi_ecf_ingest cfi_ecf_ctrl cfi_ecf_corner_turn cfi_ecf_block_store \
-  cfi_ecf_correlator cfi_ecf_sv_lane cfi_ecf_sv_cstore cfi_ecf_sv_seq cfi_ecf_sv_tree cfi_ecf_rsqrt \
+  cfi_ecf_corr_lane cfi_ecf_sv_lane cfi_ecf_sv_cstore cfi_ecf_sv_seq cfi_ecf_sv_tree cfi_ecf_rsqrt \
   cfi_ecf_jacobi cfi_ecf_filter
 
 .PHONY: pnr-ecf
@@ -119,8 +133,15 @@ equiv-cfi equiv-ecf:
 	done; \
 	exit $$status
 
-gate:
-	bash tools/gate_sim.sh
+# each block's synthesized netlist in the simulator: the reset check from X and one top-level test
+.PHONY: gate-cfi gate-ecf
+gate: gate-cfi gate-ecf
+
+gate-cfi:
+	bash tools/gate_sim.sh cfi
+
+gate-ecf:
+	bash tools/gate_sim.sh ecf
 
 netcheck: equiv gate
 
