@@ -628,12 +628,13 @@ check is read by ``tb_filter`` and printed, but the bench does not fail on it.
 Both benches read their vector files at run time from ``dv/ecf/tests/cases`` (``+vectors=`` names another
 file), so a new vector file needs no new build. They keep their steps as methods of a class declared inside
 the bench module. Verilator inlines a module task at every call and unrolls its fixed loops, and with the
-steps written as module tasks one generated function of each bench took over half an hour to compile. As
-class methods, each step is compiled once, and both benches run in ``make coverage``.
+steps written as module tasks the initial block of each bench became one C++ function of 100,000 lines
+(``tb_jacobi``) and 238,000 lines (``tb_solver``), whose compile had not finished after an hour. As class
+methods, each step is compiled once, and both benches run in ``make coverage``.
 
-With the Rayleigh-Ritz unit at m + 3 sweeps, ``tb_jacobi`` with seeds 1, 2 and 11 found no solve above the
-rounding level. The largest error was 0.055 of the rounding level and the largest unitarity error
-6.2 · 10^-7, the same with every seed.
+With the Rayleigh-Ritz unit at m + 3 sweeps, ``make test`` (``ecf_jacobi_unit``, ``_11`` and ``_model``,
+seeds 1, 11 and 2) found no solve above the rounding level. The largest error was 0.055 of the rounding level
+and the largest unitarity error 6.2 · 10^-7, the same with every seed.
 
 The vector files are written in the formats that the Eigen solver and Rayleigh-Ritz chapters specify (Cn six
 bits wider, a working column of magnitude up to 2^27, vectors in s1.26, Q in s1.28, c and σ in s1.27).
