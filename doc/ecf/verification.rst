@@ -269,7 +269,8 @@ the long last frame and the all-zero block).
        ``_random_stall``
      - Back-to-back blocks of a set with T(N, K, I) > P·N
      - Input stall at most T - P·N between any two block completions, and exactly T - P·N between every pair
-       after the first block that stalls. The test fails when no block reaches that steady state.
+       after the first block that stalls. Each of these lines sends six blocks or more and fails when no block
+       reaches that steady state (a shorter run checks only the upper bound).
      -
    * - ``ecf_latency_n32_k8_i8``
      - A lone block at N = 32, P = 512, K = 8, I = 8, k = 4 with nothing after it, twice
