@@ -378,14 +378,12 @@ module cfi_ecf_solver
 
   // lanes
   for (genvar t = 0; t < Lanes; t++) begin : gen_lane
-    cfi_ecf_sv_lane #(
-        .Lane(t)
-    ) u_lane (
+    cfi_ecf_sv_lane u_lane (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
+        .lane_i     (LaneIdxW'(t)),
         .op1_i      (op_q[1]),
         .op2_i      (op_q[2]),
-        .op3_i      (op_q[3]),
         .op4_i      (op_q[4]),
         .op5_i      (op_q[5]),
         .op7_i      (op_q[7]),
