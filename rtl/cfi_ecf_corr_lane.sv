@@ -99,9 +99,25 @@ module cfi_ecf_corr_lane
   assign sum.re = read_q.re + CorrW'(term_re_q);
   assign sum.im = read_q.im + CorrW'(term_im_q);
 
+  // The write-back takes a cycle of its own to keep the add off the accumulator's write select. A column's
+  // next update comes a whole pixel (N cycles) later, so no read meets a sum still on its way back.
+  logic write_q;
+  logic [OffsetW-1:0] write_offset_q;
+  cfi_ecf_corr_t write_sum_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_q <= 1'b0;
+    end else begin
+      write_q <= active && !sum_copy_i;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    if (active && !sum_copy_i) begin
-      acc_q[sum_offset] <= sum;
+    write_offset_q <= sum_offset;
+    write_sum_q <= sum;
+    if (write_q) begin
+      acc_q[write_offset_q] <= write_sum_q;
     end
     if (sum_valid_i && sum_copy_i) begin
       col_o <= active ? sum : '0;
@@ -109,6 +125,7 @@ module cfi_ecf_corr_lane
   end
 
   `CFI_ASSERT(LaneOffsetInRange, active |-> (32'(sum_offset) < Columns))
+  `CFI_ASSERT(LaneWriteInRange, write_q |-> (32'(write_offset_q) < Columns))
   `CFI_ASSERT(LaneDiagonalReal, (active && (sum_index_i == FrameIdxW'(Row))) |-> (term_im_q == '0))
 
 endmodule

@@ -101,9 +101,10 @@ accepted beat enters the forward buffer, also a ``cfi_skid``, and the product pi
    * - a + 2
      - Product sums of 33 bits, and each lane reads its accumulator C[n][m] into a register
    * - a + 3
-     - One 44-bit add per lane, written back to C[n][m] or, on the block's last pixel, to the column register
+     - One 44-bit add per lane into a write-back register or, on the block's last pixel, into the column
+       register
    * - a + 4
-     - ``col_write_o`` high for column m on the block's last pixel
+     - The sum written back to C[n][m], and ``col_write_o`` high for column m on the block's last pixel
 
 .. list-table:: Latencies, from the cycle of the handshake at ``s_valid_i`` with nothing buffered
    :header-rows: 1
@@ -117,7 +118,8 @@ accepted beat enters the forward buffer, also a ``cfi_skid``, and the product pi
    * - Input handshake of the block's last beat to ``col_last_o``
      - 5
 
-The read of C[n][m] in cycle a + 2 and its write in cycle a + 3 do not meet another access to the same column,
+The write-back has a cycle of its own so that the add does not pass the accumulators' write select. The read
+of C[n][m] in cycle a + 2 and its write in cycle a + 4 do not meet another access to the same column,
 because the next sample that touches column m is sample m of the next pixel, at least N ≥ 8 accepted beats
 later. The same holds across a block boundary, whatever the next block's N.
 
