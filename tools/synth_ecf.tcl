@@ -41,12 +41,16 @@ report_cache > $out/cache.rpt
 report_borders > $out/borders.txt
 write_netlist $out/$top.v
 
-# worst path ending in each unit, and worst path into it from another unit, which crosses a net of the top;
-# cells of kept units are named u_unit/cell
+# worst path ending in each unit, and worst path into it from another unit or a port, which passes a net of
+# the top that the unit does not drive; cells of kept units are named u_unit/cell
 set top_nets {}
 foreach net [get_nets *] {
   if {[string first / [get_full_name $net]] < 0} {
-    lappend top_nets $net
+    set driver ""
+    foreach pin [get_pins -quiet -of_objects $net -filter {direction == output}] {
+      set driver [get_full_name $pin]
+    }
+    lappend top_nets [list $net $driver]
   }
 }
 set unit_report [open $out/units.rpt w]
@@ -62,6 +66,12 @@ foreach unit $units {
       }
     }
   }
+  set inward {}
+  foreach entry $top_nets {
+    if {![string match $unit/* [lindex $entry 1]]} {
+      lappend inward [lindex $entry 0]
+    }
+  }
   set unit_report [open $out/units.rpt a]
   puts $unit_report "unit $unit, [llength $ends] ends"
   close $unit_report
@@ -69,6 +79,5 @@ foreach unit $units {
   set between_report [open $out/between.rpt a]
   puts $between_report "into $unit"
   close $between_report
-  report_checks -path_delay max -through $top_nets -to $ends >> $out/between.rpt
+  report_checks -path_delay max -through $inward -to $ends >> $out/between.rpt
 }
-
