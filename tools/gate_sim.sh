@@ -88,6 +88,6 @@ if [ "$block" = cfi ]; then
   run_listed dv/tests.list top_smoke || status=1
 else
   run ecf_reset_x dv/ecf/gate/tb_ecf_reset_x.sv --top tb_ecf_reset_x --seed 1 || status=1
-  run_listed dv/ecf/tests.list "${GATE_ECF_TEST:-ecf_gate_smoke}" || status=1
+  run_listed dv/ecf/tests.list "${GATE_ECF_TEST:-ecf_smoke}" || status=1
 fi
 exit $status
