@@ -584,11 +584,12 @@ wrote it in its header.
      - Reciprocal square roots of every input up to 2^16, of each power of two and its neighbours, and of
        40,000 random inputs. Random Hermitian matrices for every K (all-zero, diagonal, rank-deficient, full
        rank and spread), with random zeroed columns carrying full-range values, writes beyond K and a write
-       below the diagonal that must be ignored. The 156 cases of ``dv/ecf/tests/cases/jacobi_vectors.txt``:
+       below the diagonal that must be ignored. The 158 cases of ``dv/ecf/tests/cases/jacobi_vectors.txt``:
        106 drawn from seed 1 (every kind above at every K), the 8 x 8 matrix of the bench's seed 11 that five
        sweeps left 5.4 times above the rounding level, and 50 drawn from seeds 2 to 6, each seed giving three
        matrices with clustered eigenvalues and three with eigenvalues spread over 60 dB at K = 8, and one of
-       each at K = 6 and 7.
+       each at K = 6 and 7, and two diagonal matrices (K = 8 and 2) with one entry at 2^36 - 1, whose RITZ
+       takes its clamp at 2^24 - 1.
      - The reciprocal square root from the bench's own seed table and integer steps of the Rayleigh-Ritz
        chapter. The vector file from the study's ``jacobi()``, written by ``dv/ecf/unit/gen_jacobi_vectors.py``,
        which also flags a case whose study result misses the rounding level (none at m + 3 sweeps).
@@ -1011,8 +1012,10 @@ when a build or a run fails, when a report section is missing, when line or bran
 a test-plan bin is missed and not excluded, or when an exclusion no longer matches a coverage point. The RTL
 cover properties are reported but do not fail the target. The figures are in the target's output.
 
-``dv/ecf/coverage/exclusions.txt`` excludes only the regions under ```ifndef SYNTHESIS``, which hold assertion
-bookkeeping that is never built into the block. No cover bin is excluded.
+``dv/ecf/coverage/exclusions.txt`` excludes the regions under ```ifndef SYNTHESIS``, which hold assertion
+bookkeeping that is never built into the block, and the five constant functions of ``cfi_ecf_jacobi``
+(position permutation, Q source, H block, block table and round table), which run only at elaboration, so
+Verilator never counts their lines. No cover bin is excluded.
 
 .. list-table:: Tests left out of the coverage run
    :header-rows: 1

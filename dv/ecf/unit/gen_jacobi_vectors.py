@@ -199,6 +199,17 @@ def main():
                     h, zero, trace_n = from_eigenvalues(hard_rng, vectors, eigenvalues(hard_rng, vectors))
                     above += write_case(out, index, vectors, kind, h, zero, trace_n, rank_settings(hard_rng, vectors))
                     index += 1
+
+        # a diagonal entry at the top of its range, whose Ritz value takes the clamp of RITZ
+        out.write("# Ritz value at the clamp\n")
+        for vectors, top in ((8, 3), (2, 0)):
+            h = [[(0, 0)] * vectors for _ in range(vectors)]
+            for j in range(vectors):
+                h[j][j] = ((1 << 36) - 1 if j == top else (j + 1) << 30, 0)
+            trace_n = min(max(study.rnd(sum(h[j][j][0] for j in range(vectors)), 6), TRACE_LOW), TRACE_HIGH)
+            case = dict(adaptive=1, rank=0, rank_min=0, rank_max=vectors - 2, tau=1 << 15)
+            above += write_case(out, index, vectors, "clamp", h, [False] * VECTORS_MAX, trace_n, case)
+            index += 1
     print(f"{index} cases written to {args.out}, {above} of them above the rounding level")
 
 
