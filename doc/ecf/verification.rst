@@ -915,7 +915,7 @@ every row is in the target's output.
      - Control
      - control
      - ``==`` to ``!=``
-     - ``ecf_random_1``
+     - ``ecf_basis_drop_page`` (``ecf_random_1`` no longer catches it since the solve time changed)
    * - e14
      - Filter
      - control
