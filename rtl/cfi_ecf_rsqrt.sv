@@ -28,6 +28,7 @@ module cfi_ecf_rsqrt
   localparam int unsigned SlopeProdW = RsqrtSlopeW + FracW;
   localparam int unsigned SquareW = 29;
   localparam int unsigned SquareShift = 20;
+  localparam int unsigned SquareSplit = 15;
   localparam int unsigned ProdShift = 30;
   localparam int unsigned StepW = 30;
   localparam int unsigned StepProdW = SeedW + StepW;
@@ -50,7 +51,8 @@ module cfi_ecf_rsqrt
   logic [SlopeProdW-1:0] slope_prod_q;
   logic [SeedW-1:0] seed_q[5:8];
   logic [SquareW-1:0] square_q;
-  logic [StepW-1:0] prod_q;
+  logic [NormW+SquareW-SquareSplit-1:0] prod_high_q;
+  logic [NormW+SquareSplit-1:0] prod_low_q;
   logic [StepW-1:0] step_q;
   logic [StepProdW-1:0] step_prod_q;
 
@@ -59,6 +61,7 @@ module cfi_ecf_rsqrt
   logic [SegmentLowW-1:0] segment_low;
   logic [2*SeedW-1:0] seed_square;
   logic [NormW+SquareW-1:0] norm_square;
+  logic [StepW-1:0] prod;
   logic [StepProdW-OutShift:0] mant_wide;
 
   function automatic logic [HalfW-1:0] half_length(logic [InW-1:0] value);
@@ -163,22 +166,26 @@ module cfi_ecf_rsqrt
     end
   end
 
-  // newton step, m * y0^2
-  assign norm_square = norm_q[6] * square_q + (NormW + SquareW)'(1 << (ProdShift - 1));
-
+  // newton step, m * y0^2 as two partial products, because one 32 x 29 product and its rounding do not fit
+  // a cycle
   always_ff @(posedge clk_i) begin
     if (valid_q[5]) begin
-      prod_q <= StepW'(norm_square >> ProdShift);
-      seed_q[7] <= seed_q[6];
-      half_q[6] <= half_q[5];
-      zero_q[6] <= zero_q[5];
+      prod_high_q <= norm_q[6] * square_q[SquareW-1:SquareSplit];
+      prod_low_q  <= norm_q[6] * square_q[SquareSplit-1:0];
+      seed_q[7]   <= seed_q[6];
+      half_q[6]   <= half_q[5];
+      zero_q[6]   <= zero_q[5];
     end
   end
 
   // newton step, 3 - m * y0^2
+  assign norm_square = ((NormW + SquareW)'(prod_high_q) << SquareSplit) + (NormW + SquareW)'(prod_low_q)
+      + (NormW + SquareW)'(1 << (ProdShift - 1));
+  assign prod = StepW'(norm_square >> ProdShift);
+
   always_ff @(posedge clk_i) begin
     if (valid_q[6]) begin
-      step_q <= Three - prod_q;
+      step_q <= Three - prod;
       seed_q[8] <= seed_q[7];
       half_q[7] <= half_q[6];
       zero_q[7] <= zero_q[6];

@@ -384,7 +384,7 @@ module cfi_ecf_solver
         .lane_i     (LaneIdxW'(t)),
         .op1_i      (op_q[1]),
         .op2_i      (op_q[2]),
-        .op4_i      (op_q[4]),
+        .op3_i      (op_q[3]),
         .op5_i      (op_q[5]),
         .op7_i      (op_q[7]),
         .coef_i     (coef_q),

@@ -9,7 +9,7 @@ module cfi_ecf_sv_lane
     input  logic              [  LaneIdxW-1:0] lane_i,
     input  cfi_ecf_sv_op_t                     op1_i,
     input  cfi_ecf_sv_op_t                     op2_i,
-    input  cfi_ecf_sv_op_t                     op4_i,
+    input  cfi_ecf_sv_op_t                     op3_i,
     input  cfi_ecf_sv_op_t                     op5_i,
     input  cfi_ecf_sv_op_t                     op7_i,
     input  cfi_ecf_sv_opb_t                    coef_i,
@@ -223,20 +223,30 @@ module cfi_ecf_sv_lane
 
   assign prod_o = prod_q;
 
-  // accumulate, a subtraction starts from the working column
-  logic accumulate;
-  logic subtract;
+  // accumulate, a subtraction starts from the working column, with the stage 4 decodes registered here
+  logic accumulate_q;
+  logic subtract_q;
+  logic acc_first_q;
   cfi_ecf_sv_acc_t acc_base;
   cfi_ecf_sv_acc_t acc_add;
 
-  assign accumulate = (op4_i.kind == OpProd) || (op4_i.kind == OpSub) || (op4_i.kind == OpScale) ||
-                      (op4_i.kind == OpRot);
-  assign subtract = op4_i.kind == OpSub;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      accumulate_q <= 1'b0;
+      subtract_q   <= 1'b0;
+      acc_first_q  <= 1'b0;
+    end else begin
+      accumulate_q <= (op3_i.kind == OpProd) || (op3_i.kind == OpSub) || (op3_i.kind == OpScale) ||
+          (op3_i.kind == OpRot);
+      subtract_q <= op3_i.kind == OpSub;
+      acc_first_q <= op3_i.first;
+    end
+  end
 
   always_comb begin
     acc_base = acc_q;
-    if (op4_i.first) begin
-      if (subtract) begin
+    if (acc_first_q) begin
+      if (subtract_q) begin
         acc_base.re = AccW'(work_re_q) <<< CoefShift;
         acc_base.im = AccW'(work_im_q) <<< CoefShift;
       end else begin
@@ -248,8 +258,8 @@ module cfi_ecf_sv_lane
   end
 
   always_ff @(posedge clk_i) begin
-    if (accumulate) begin
-      if (subtract) begin
+    if (accumulate_q) begin
+      if (subtract_q) begin
         acc_q.re <= acc_base.re - acc_add.re;
         acc_q.im <= acc_base.im - acc_add.im;
       end else begin
@@ -339,7 +349,7 @@ module cfi_ecf_sv_lane
 
   logic unused_op;
 
-  assign unused_op = ^{op1_i, op2_i, op4_i, op5_i, op7_i};
+  assign unused_op = ^{op1_i, op2_i, op3_i, op5_i, op7_i};
   assign v_row_o   = v_q;
   assign w_row_o   = w_q;
 
