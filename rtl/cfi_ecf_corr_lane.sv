@@ -83,9 +83,10 @@ module cfi_ecf_corr_lane
     end
   end
 
+  // A row below the column reads zero and takes a zero term, so its sum is zero with no select after the add.
   always_ff @(posedge clk_i) begin
-    term_re_q <= TermW'(prod_ii_q) + TermW'(prod_qq_q);
-    term_im_q <= TermW'(prod_qi_q) - TermW'(prod_iq_q);
+    term_re_q <= read_below ? '0 : TermW'(prod_ii_q) + TermW'(prod_qq_q);
+    term_im_q <= read_below ? '0 : TermW'(prod_qi_q) - TermW'(prod_iq_q);
     read_q <= read_value;
   end
 
@@ -120,12 +121,13 @@ module cfi_ecf_corr_lane
       acc_q[write_offset_q] <= write_sum_q;
     end
     if (sum_valid_i && sum_copy_i) begin
-      col_o <= active ? sum : '0;
+      col_o <= sum;
     end
   end
 
   `CFI_ASSERT(LaneOffsetInRange, active |-> (32'(sum_offset) < Columns))
   `CFI_ASSERT(LaneWriteInRange, write_q |-> (32'(write_offset_q) < Columns))
+  `CFI_ASSERT(LaneBelowZero, (sum_valid_i && sum_below) |-> (sum == '0))
   `CFI_ASSERT(LaneDiagonalReal, (active && (sum_index_i == FrameIdxW'(Row))) |-> (term_im_q == '0))
 
 endmodule
