@@ -91,4 +91,220 @@ Limits
 The figures are those of each unit alone. The paths between units are timed only against each unit's port
 budgets. ``make synth-ecf``, which synthesizes the whole block at once, was run once, on the first formats of
 the solver, and was stopped after 50 minutes in technology mapping without a result, so the block has no
-figure of its own. No layout has been made.
+figure of its own.
+
+Layout
+------
+
+``make pnr`` lays out both blocks and ``make pnr-ecf`` the eigenvector clutter filter alone, unit by unit, from
+the flow configuration and constraints of the color-flow block. Each layout unit is synthesized alone, then
+placed, routed and timed by the stock OpenROAD flow on ASAP7 at the slow (WC) and fast (BC) corners, both at
+2,778 ps. Every data port and the reset input have a minimum delay of 20 ps and a maximum delay of 556 ps on
+the virtual port clock, which follows the clock tree. The corner turn and the block store get a core twice as
+wide as tall, so that their sixteen bank macros fit in one row. Every other setting is the color-flow block's.
+A sub-unit is laid out with its parameters at their defaults.
+
+The units under 40,000 cells are laid out whole. The filter, at 129,803 cells, and the Rayleigh-Ritz unit, at
+286,626 cells with its angle and rotation engines and the rank rule, are laid out whole as well. The
+correlator is laid out as one lane, ``cfi_ecf_corr_lane`` at row 0, which is the widest, with 32 accumulated
+columns where the lane of row r has 32 - r. A synthesis of the whole correlator for layout was stopped after
+27 minutes in technology mapping, without a netlist, and the lane holds every kind of logic of the
+correlator's accumulators. The solver, at 1,337,837 cells, is laid out as its sub-units: one lane
+(``cfi_ecf_sv_lane``, which takes its lane index as a port, so one layout serves all 32), the sequencer, the
+tree that sums the lanes, the reciprocal square root and the Rayleigh-Ritz unit. Its correlation store
+(``cfi_ecf_sv_cstore``, 238,734 cells after synthesis) is in ``make pnr`` but has no layout figures: its
+synthesis for layout took about 15 minutes, and its layout could not be finished in the time left.
+
+The Rayleigh-Ritz unit was laid out and proved on its RTL before the reciprocal square root's product was
+split over two stages. That change reaches the unit through the two reciprocal square roots of its angle
+engine, so its layout is not of the final RTL and ``make netcheck`` on the final RTL is expected to fail for
+it. The reciprocal square root sub-unit is laid out and proved at the final RTL, with the solver's input
+width.
+
+The figures below were measured by ``make pnr-ecf`` on the RTL as committed. Cells after layout include the
+clock tree, the port buffers and the hold buffers, but no filler, tap or decap cells. Area counts those cells
+and the macros. Slack is in picoseconds. The worst setup slack of every layout is at WC and the worst hold
+slack at BC. Equivalence is the result of ``make equiv-ecf``, the part of ``make netcheck`` that proves the
+routed netlists of this block.
+
+.. list-table:: ``make pnr-ecf`` and ``make netcheck``, 2,778 ps at both corners
+   :header-rows: 1
+
+   * - Unit
+     - Layout
+     - Cells after synthesis
+     - Cells after layout
+     - Area (µm²)
+     - Setup WC
+     - Hold BC
+     - DRC violations
+     - Routed nets
+     - Equivalence
+   * - Output
+     - ``cfi_ecf_output``, whole
+     - 1,285
+     - 1,751
+     - 215
+     - +1,579
+     - +9
+     - 0
+     - 1,830 of 1,830
+     - equivalent
+   * - Ingest
+     - ``cfi_ecf_ingest``, whole
+     - 728
+     - 1,565
+     - 177
+     - +1,384
+     - +10
+     - 0
+     - 1,730 of 1,730
+     - equivalent
+   * - Control
+     - ``cfi_ecf_ctrl``, whole
+     - 3,301
+     - 7,212
+     - 1,717
+     - +866
+     - +10
+     - 0
+     - 7,749 of 7,749
+     - equivalent
+   * - Corner turn
+     - ``cfi_ecf_corner_turn``, whole
+     - 3,206
+     - 7,469
+     - 55,036
+     - +750
+     - +10
+     - 0
+     - 8,082 of 8,082
+     - equivalent, unknowns free
+   * - Block store
+     - ``cfi_ecf_block_store``, whole
+     - 6,279
+     - 10,303
+     - 55,424
+     - +1,413
+     - +8
+     - 0
+     - 10,974 of 10,974
+     - equivalent
+   * - Correlator
+     - ``cfi_ecf_corr_lane``, lane of row 0
+     - 15,038
+     - 20,000
+     - 2,706
+     - +1,488
+     - +8
+     - 0
+     - 20,222 of 20,222
+     - equivalent
+   * - Solver
+     - ``cfi_ecf_sv_lane``, one lane
+     - 28,403
+     - 36,180
+     - 4,254
+     - +1,147
+     - +9
+     - 0
+     - 37,634 of 37,634
+     - equivalent
+   * - Solver
+     - ``cfi_ecf_sv_cstore``, correlation store, not laid out
+     - 238,734
+     - none
+     - none
+     - none
+     - none
+     - none
+     - none
+     - none
+   * - Solver
+     - ``cfi_ecf_sv_seq``, sequencer
+     - 380
+     - 433
+     - 49
+     - +1,298
+     - +10
+     - 0
+     - 453 of 453
+     - equivalent, unknowns free
+   * - Solver
+     - ``cfi_ecf_sv_tree``, tree
+     - 43,825
+     - 55,034
+     - 6,173
+     - +1,619
+     - +8
+     - 0
+     - 60,159 of 60,159
+     - equivalent
+   * - Solver
+     - ``cfi_ecf_rsqrt``, reciprocal square root
+     - 10,779
+     - 11,728
+     - 1,440
+     - +1,573
+     - +8
+     - 0
+     - 12,309 of 12,309
+     - equivalent
+   * - Solver
+     - ``cfi_ecf_jacobi``, Rayleigh-Ritz unit, whole, RTL before the last reciprocal square root change
+     - 286,626
+     - 359,725
+     - 43,761
+     - +468
+     - +6
+     - 0
+     - 385,181 of 385,181
+     - equivalent to that RTL, unknowns free
+   * - Filter
+     - ``cfi_ecf_filter``, whole
+     - 129,803
+     - 158,390
+     - 24,768
+     - +1,007
+     - +7
+     - 0
+     - 186,711 of 186,711
+     - equivalent
+
+Every layout has every net routed and no design-rule violation after detailed routing or in the final check,
+and meets setup and hold at both corners. Every routed netlist but the Rayleigh-Ritz unit's is proved equal to
+the RTL as committed. Hold buffers are a large share of the cells, as in the color-flow
+block, because the 50 ps clock uncertainty applies to hold checks as well.
+
+What the layouts leave unchecked
+--------------------------------
+
+Layout and equivalence of a sub-unit say nothing of the logic around it. The following is timed only by the
+synthesis of its unit alone (``make synth-ecf-units``), with the synthesis tool's wire estimate and no
+placement, and no routed netlist of it is proved equal to the RTL:
+
+- The correlator's own logic: the input and forward buffers, the position counters, the operand, product and
+  term pipeline, the sample power and trace sums, the handover registers, and the wiring that broadcasts each
+  sample to the 32 lanes and gathers their columns for the handover. The lanes of rows 1 to 31 are narrower
+  copies of the lane of row 0, with two more index comparisons, and are not laid out themselves.
+- The solver's own logic: block start, exponent and normalized trace, the warm-valid flag and start rows, the
+  operation pipeline and operand broadcast, the column exponents and rounding shifts, the floor on the squared
+  norm, the entries of H, the basis rows and the publication of pages. The wiring between the sequencer, the
+  correlation store, the 32 lanes, the tree, the reciprocal square root and the Rayleigh-Ritz unit is not laid
+  out, so the fan-out of the broadcast operands to 32 lanes is timed without wires.
+- The solver's correlation store, which has no layout and no proof of a routed netlist.
+- The paths between units, in both blocks, are timed only against each unit's port budgets.
+
+Equivalence
+-----------
+
+``make netcheck`` proves the routed netlist of every layout equal to the RTL of its unit or sub-unit, with the
+memory macros compared at their pins, and then runs the gate-level checks of both blocks. The proofs take
+registers as free, with no pairing of registers between netlist and RTL, and start after one cycle of reset:
+every power-up of the netlist must then act as some power-up of the RTL. This is weaker than a proof from
+equal start states. It is needed because the datapath registers of this block have no reset, and synthesis
+may give such a register a fixed start value. Where the RTL itself leaves a value unknown, the proof lets
+that value take any value in the netlist. This holds in three layouts: the corner turn, whose six-entry
+output queue can read past its last entry, and the solver's sequencer and the Rayleigh-Ritz unit's rank rule,
+whose unique case statements give an unknown value in unused state codes. No reachable state reads past the
+queue or holds an unused state code, but the proofs do not show that.
