@@ -1,12 +1,12 @@
 Eigenvector clutter filter synthesis
 ====================================
 
-The eigenvector clutter filter is synthesized unit by unit at the ASAP7 slow corner against the block's one
-SDC, the same as the color-flow block's: a 2,778 ps clock with 50 ps of uncertainty, and each port timed
-against a virtual clock with a fifth of the period on each side. ``make synth-ecf-units`` runs synthesis on
-each of the eight units of ``cfi_ecf_top`` alone and prints a line of cells, area and worst setup slack for
-each. The solver's figures include the reciprocal square root and the Rayleigh-Ritz unit, which it
-instantiates.
+The eigenvector clutter filter is synthesized unit by unit and as a whole block at the ASAP7 slow corner
+against the block's one SDC, the same as the color-flow block's: a 2,778 ps clock with 50 ps of uncertainty,
+and each port timed against a virtual clock with a fifth of the period on each side. ``make synth-ecf-units``
+runs synthesis on each of the eight units of ``cfi_ecf_top`` alone and prints a line of cells, area and worst
+setup slack for each. The solver's figures include the reciprocal square root and the Rayleigh-Ritz unit,
+which it instantiates.
 
 Results
 -------
@@ -85,13 +85,124 @@ where even the smallest adders meet the clock. The filter forms its sums of prod
 adds the two words in pieces of at most 25 bits, one piece a stage, and its slowest paths are the 17 x 9-bit
 partial products of the projection pass.
 
+Whole block
+-----------
+
+``make synth-ecf`` synthesizes ``cfi_ecf_top`` into one netlist at the slow corner against the same SDC, so
+the paths between units are timed together with those inside them. Each of the eight units is kept as a module
+of its own, as are the solver's lane and the Rayleigh-Ritz unit. Synthesis builds each kept module once, for
+the port times that its places in the block leave it, so the 32 lanes, which take their index as a port, are
+mapped once. The block is built for the 2,778 ps clock at high effort on four threads.
+
+The first whole-block run, on the block flattened, asked synthesis for the fastest netlist rather than for one
+that meets the clock. Under that goal synthesis searches for the shortest period that it can reach, builds the
+design a second time at another goal and effort to compare the two, and in a flat design maps each of the 32
+lanes where it stands. That run was stopped after 50 minutes in technology mapping and was not repeated. On
+one lane alone the same goal took eight times as long as a build for the clock at the same effort, for twice
+the cells (37,806 against 17,674). The per-unit figures above were built under that goal, which is why their
+slacks lie far above zero and why their sum has more cells than the whole block.
+
+.. list-table:: ``make synth-ecf``, slow corner, 2,778 ps
+   :header-rows: 1
+
+   * - Result
+     - Value
+   * - Cells
+     - 1,463,609
+   * - Flops
+     - 232,289
+   * - Area
+     - 320,595 µm²
+   * - Macros
+     - 32 fakeram7_2048x39, 16 fakeregfile_64x64
+   * - Worst setup slack, estimate with the buffers and wires of layout
+     - -30 ps, inside a solver lane (``rr_q`` to ``prod_q``)
+   * - Worst setup slack, netlist with ideal clocks and unbuffered nets
+     - -494 ps, in the block store (``read_phase_q`` to ``u_end_fifo``)
+   * - Run time
+     - 307 s on four threads, 229 s of CPU time
+   * - Peak memory
+     - 1.9 GB
+
+Synthesis keeps each module's build in a cache under ``build/``, and the run above took nine of the eleven
+from the run before it, whose RTL differed only in the correlator. The last run that built the lane, the
+solver and the correlator anew, two RTL fixes earlier, took 886 s (969 s of CPU time) and 3.3 GB.
+
+The two slacks differ because synthesis leaves nets of large fan-out to be buffered in layout. Its estimate
+counts those buffers, while the netlist timed as written drives such a net from one small cell, which is where
+the worst paths of the second figure lose most of their time. By the estimate the block misses the clock by 30
+ps (1.1 %) on the sum of a lane's partial products into its complex product, a path of the solver's RTL.
+Earlier runs of the same flow had their latest paths in the solver's broadcast of the operation to all 32
+lanes, in its reciprocal square root and in the correlator's accumulate. The RTL was changed on each: the
+lanes register their own decodes, the reciprocal square root's product is split over two stages, and the
+correlator registers its write-back.
+
+.. list-table:: Worst path into each unit from outside it, ``make synth-ecf``, ideal clocks
+   :header-rows: 1
+
+   * - Into
+     - From
+     - Slack (ps)
+   * - ``u_output``
+     - ``u_filter`` (output beat)
+     - +613
+   * - ``u_ingest``
+     - ``s_axis_tvalid_i``
+     - +794
+   * - ``u_ctrl``
+     - ``s_axis_tvalid_i``
+     - +1,056
+   * - ``u_solver``
+     - ``u_correlator`` (column write)
+     - +1,312
+   * - ``u_correlator``
+     - ``u_solver`` (correlation store free)
+     - +1,524
+   * - ``u_filter``
+     - ``u_output`` (skid buffer ready)
+     - +1,595
+   * - ``u_corner_turn``
+     - ``u_ingest`` (block accepted)
+     - +1,886
+   * - ``u_block_store``
+     - ``u_solver`` (basis page)
+     - +1,899
+
+Every path between units meets the clock with at least 613 ps to spare, also with unbuffered nets.
+
+Gate level
+----------
+
+``make gate-ecf``, which ``make gate`` and ``make netcheck`` run beside the color-flow block's check,
+synthesizes the block as ``make synth-ecf`` does and runs two testbenches on the netlist with the ASAP7 cell
+models and no timing. The reset check starts every cell from X, holds the reset for four cycles, and checks
+that no port accepts or offers a transfer in reset, that ``s_axis_tready_o`` and ``pready_o`` rise on the
+first edge after it, that the other control outputs stay low and known, that every register reads its reset
+value, and that a beat offered in the first cycle after reset is counted as a stray beat. The top-level test
+is ``ecf_smoke``, the block's own smoke test from the test list: three blocks of 16 frames by 64 pixels with
+K = 4, I = 4 and k = 2, checked by the testbench's scoreboard against the model.
+
+.. list-table:: ``make gate-ecf``
+   :header-rows: 1
+
+   * - Check
+     - Result
+     - Time
+   * - Reset from X
+     - Pass
+     - 5 s
+   * - ``ecf_smoke`` (9,071 cycles)
+     - Pass, 3,072 samples out, all equal to the model
+     - 82 s
+
+The times include compiling the netlist. Synthesis in ``make gate-ecf`` took 144 s, with every module's build
+taken from the cache of ``make synth-ecf``, and gave the same netlist.
+
 Limits
 ------
 
-The figures are those of each unit alone. The paths between units are timed only against each unit's port
-budgets. ``make synth-ecf``, which synthesizes the whole block at once, was run once, on the first formats of
-the solver, and was stopped after 50 minutes in technology mapping without a result, so the block has no
-figure of its own.
+The per-unit figures are those of each unit alone, and they time the paths between units only against each
+unit's port budgets. ``make synth-ecf`` times those paths in one netlist.
 
 Layout
 ------
