@@ -464,3 +464,5 @@ new block. The stream source and sink must be reset with the block, because bloc
 cycle after reset ends the APB port takes an access normally and a beat offered on the input is accepted as a
 stray beat. A transfer whose setup phase fell in reset and whose master waits in the access phase across that
 edge sees one wait state, and then completes normally to its own address with its own write data and strobes.
+The same holds for a transfer whose access phase began before the reset and whose master holds it through the
+reset.
