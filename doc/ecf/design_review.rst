@@ -55,3 +55,49 @@ step. Every finding has a test that covers it, a line of ``dv/ecf/tests.list`` r
        exponent of C = 0 is defined as 0.
      - ``ecf_zero``, ``ecf_zero_n32`` (an all-zero block and a block with one nonzero sample, each in fixed
        and adaptive rank)
+
+Faults found in sign-off
+------------------------
+
+The faults below were found after the review, while the block was synthesized, laid out and checked for its
+release. They were not found by a reviewer of the plan, and each fix was made in the RTL or the chapters.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A random Hermitian 8 x 8 matrix (seed 11 of the Rayleigh-Ritz bench) ends five Jacobi sweeps 5.4 times
+       above the rounding-level bound, so the Rayleigh-Ritz result depends on whether a matrix converged in
+       time.
+     - Medium
+     - m + 3 sweeps with m = K/2 rounded up, which adds 532 cycles to T(32, 8, 8), now 7,968.
+     - ``ecf_jacobi_unit``, ``ecf_jacobi_unit_11`` (rounding-level bound on every solve), ``make
+       ecf-jacobi-study``
+   * - The projection filter met the clock by 25 ps when synthesized alone, which leaves nothing for placement
+       and wiring, on a 38-bit add of the subtraction pass's adder tree.
+     - Medium
+     - Sums of products in carry-save form, added in pieces of at most 25 bits a stage. The filter's latency
+       fell from 20 to 17 cycles.
+     - ``make synth-ecf-units`` (+379 ps), ``make pnr-ecf`` (+1,007 ps at WC)
+   * - In the whole block, one solver register drove the operand select of all 32 lanes in front of their
+       partial products, 1,343 ps late before buffering.
+     - Medium
+     - Each lane registers its own decodes of the operation a stage earlier.
+     - ``make synth-ecf``
+   * - In the whole block, the correlator's 44-bit accumulate add passed the accumulators' write select and
+       missed the clock by 67 ps by the synthesis estimate.
+     - Low
+     - The write-back takes a register stage of its own, and rows below the column take a zero term, so the
+       handover sum needs no select after the add.
+     - ``make synth-ecf``, ``ecf_correlator_unit``
+   * - The testbench held a dropped block's start page in use for eight cycles, where the interface chapter
+       named two, so a design that released the page late would have passed.
+     - Low
+     - The interface chapter states the exact edges (through the edge after the dropping beat, or the second
+       edge after the write clearing ENABLE), and the model holds exactly those.
+     - ``ecf_basis_drop_page``, ``make formal-ecf_ctrl``
+
