@@ -13,29 +13,16 @@ import precision_study as study  # noqa: E402
 FORMATS = study.Formats("widened", wide=6, work_bits=27, vector_frac=26, q_frac=28, rotation_frac=27)
 VECTORS_MAX = study.VECTORS_MAX
 H_BITS = 38
-TRACE_LOW = 1 << 28
+TRACE_LOW = study.TRACE_LOW
 TRACE_HIGH = (1 << 29) - 1
 RITZ_MAX = (1 << 24) - 1
 KINDS = ["full", "spread", "deficient", "diagonal", "zero"]
 ROUNDING_LEVEL = 2.0 ** -18
 ROUNDING_FLOOR = 64.0
 
-# an 8 x 8 matrix that five sweeps left 5.4 times above the rounding level, in units of 2^-6 of Cn
-# (upper triangle by rows), drawn by the testbench's random path with seed 11
-KNOWN_HARD = [
-    (5745516755, 0), (2186622373, 136524012), (-784350763, -558215822),
-    (-433264958, 1928044297), (1920461257, -420423368), (-514501958, 527495619),
-    (1284786096, 1580445754), (3169498645, 762240791), (1306092042, 0),
-    (-99625015, 207719296), (224790724, 283577333), (1410428694, -147553779),
-    (-581600809, 1336442492), (1017676135, 782541833), (1022648504, 338426090),
-    (1062398527, 0), (-341228692, -1354104726), (119707146, -316374920),
-    (894618348, -10225992), (-169028737, -578895178), (-243677114, 840841897),
-    (2309072189, 0), (67934200, 335164864), (-404844482, 204632988),
-    (722477795, -175934057), (-731532677, -696642314), (2171765138, 0),
-    (-1140604221, 2198358631), (1275020091, 944458323), (1111508467, 566477771),
-    (5476009053, 0), (217766788, -2259472665), (-864875755, 657874218),
-    (1657970504, 0), (601583540, -722204204), (3120401807, 0),
-]
+# an 8 x 8 matrix that five sweeps left 5.4 times above the rounding level, drawn by the testbench's random
+# path with seed 11, kept in the study
+KNOWN_HARD = study.SEED_11
 
 
 def hermitian(rng, vectors, kind):
