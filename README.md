@@ -8,7 +8,7 @@ assertion macros).
 | block | top | file list | specification | register header |
 | --- | --- | --- | --- | --- |
 | Color-flow processor, release 1.0 | `cfi_top` | `rtl/cfi.f` | `doc/*.rst` | `sw/cfi_regs.h` |
-| Eigenvector clutter filter | `cfi_ecf_top` | `rtl/ecf.f` | `doc/ecf/*.rst` | `sw/cfi_ecf_regs.h` |
+| Eigenvector clutter filter, release 1.0 | `cfi_ecf_top` | `rtl/ecf.f` | `doc/ecf/*.rst` | `sw/cfi_ecf_regs.h` |
 
 # Color-flow processor
 
@@ -135,8 +135,8 @@ loaded with its start basis over APB4 and runs one complex sample per clock at 3
   own last pixel, so a block with nothing after it is still solved.
 - Subspace iteration on 32 complex multiply-accumulate lanes with two passes of classical Gram-Schmidt per
   column, a reciprocal square root by table and Newton step, a floor that zeroes rank-deficient columns, and a
-  Rayleigh-Ritz step by five cyclic Jacobi sweeps on the K x K matrix, with the Ritz vectors sorted by Ritz
-  value. The correlation matrix is block-normalized to 31-bit parts and the basis is published in s1.26.
+  Rayleigh-Ritz step by m + 3 cyclic Jacobi sweeps on the K x K matrix (m = K/2 rounded up), with the Ritz
+  vectors sorted by Ritz value. The correlation matrix is block-normalized to 31-bit parts and the basis is published in s1.26.
 - Fixed rank, or adaptive rank on λ_j ≥ τ·trace(C) clamped to k_min..k_max, never above K - 2, and rank 0
   for an all-zero block.
 - Two start-basis pages loaded by software (readable back), or a warm start from the previous block's result
@@ -158,75 +158,107 @@ The specification is in `doc/ecf/`: `interface.rst` (ports, registers, framing, 
 
 | target | requirement | measured | make target |
 | --- | --- | --- | --- |
-| Throughput | a sample every cycle for back-to-back blocks with T(N, K, I) ≤ P·N, output unstalled | 0 stall cycles at N=32 P=512 K=8 I=8, N=8 P=2048, five more fixed and three random configurations. Smaller blocks stall by at most T - P·N a block, as stated | `make test` (`ecf_throughput_*`) |
-| Solve time | T(32, 8, 8) ≤ 8,192 cycles | 7,436 cycles, equal to the formula of the eigen solver chapter, and 349 at N=8 K=2 I=1 | `make test` (`ecf_solver_unit`, `ecf_throughput_*`) |
-| Latency | within S + T + N + 64 cycles of the block's last input beat | 23,888 cycles at N=32 P=512 K=8 I=8 (bound 23,916), 904 at N=8 P=64 K=2 I=1 (bound 933) | `make test` (`ecf_latency_*`) |
+| Throughput | a sample every cycle for back-to-back blocks with T(N, K, I) ≤ P·N, output unstalled | 0 stall cycles at N=32 P=512 K=8 I=8, N=8 P=2048, five more fixed and three random configurations, and at T = P·N exactly (N=16 P=112 K=6 I=1 and N=8 P=170 K=4 I=3). The input ready is checked high within every block in every test. Smaller blocks stall exactly T - P·N a block in the steady state, as stated | `make test` (`ecf_throughput_*`) |
+| Solve time | T(32, 8, 8) ≤ 8,192 cycles | 7,968 cycles, equal to the formula of the eigen solver chapter, and 314 at N=8 K=2 I=1 | `make test` (`ecf_solver_unit`, `ecf_throughput_*`) |
+| Rayleigh-Ritz step | every solve at the rounding-level bound of the Rayleigh-Ritz chapter | worst 0.055 of the bound over the 158 matrices of the unit bench's vector file and its random matrices, and 0.077 over 4,901 random matrices of seven kinds at K = 2 to 8 in the bit-exact study | `make test` (`ecf_jacobi_unit*`), `make ecf-jacobi-study` |
+| Latency | within S + T + N + 64 cycles of the block's last input beat | 24,417 cycles at N=32 P=512 K=8 I=8 (bound 24,448), 867 at N=8 P=64 K=2 I=1 (bound 898), 11,281 at N=16 P=512 K=6 I=4 (bound 11,312) | `make test` (`ecf_latency_*`) |
 | Accuracy, same algorithm | 99 % of pixels within 0.5 dB and 2 LSB of phase of the double-precision chain | lowest case 99.61 % (`ecf_n24_k7_fixed_warm`), the 11 other cases 99.72 % to 100 %, over 12 cases of at least 4,096 pixels at N = 8 to 32, K = 2 to 8, fixed and adaptive rank, loaded and warm start | `make test` (`ecf_exact_*`, `ecf_n*`, `ecf_random*`), `make ecf-precision-study` |
 | Accuracy, exact filter | 99 % of pixels within 1 dB of numpy.linalg.eigh at the same rank, I = 4 | 100 % in both cases (N=32 K=8 k=6 with rank-8 clutter, N=8 K=6 k=4 with rank-6 clutter), worst 0.005 dB | `make test` (`ecf_exact_*`) |
-| Clock, synthesis | 360 MHz (2,778 ps) at the ASAP7 slow corner | every unit synthesized alone meets setup, worst slack +25 ps (filter) and +1,229 ps or more elsewhere. 1,807,934 cells, 362,268 µm² in all with 32 fakeram7_2048x39 and 16 fakeregfile_64x64. Per-unit figures in the synthesis chapter | `make synth-ecf-units` |
-| Coverage | 90 % of lines and branches | 95.7 % of 2,028 lines and 94.9 % of 809 branches after the listed exclusions (96.0 % and 95.0 % before), every cover point of the test plan hit | `make coverage` |
+| Clock, synthesis | 360 MHz (2,778 ps) at the ASAP7 slow corner, whole block | 1,463,609 cells, 232,289 flops, 320,595 µm² with 32 fakeram7_2048x39 and 16 fakeregfile_64x64, every path between units met (worst +613 ps). Missed by 30 ps by synthesis's estimate of layout, inside a solver lane (see the known issues) | `make synth-ecf` |
+| Clock, layout | no negative setup or hold slack at the slow and fast corners, every net routed, no DRC violation | every layout meets setup and hold at WC and BC with every net routed and 0 DRC violations, worst setup slack +468 ps and worst hold slack +5.5 ps (both the Rayleigh-Ritz unit). Laid out whole: output, ingest, control, corner turn, block store, filter (+1,007 ps) and the Rayleigh-Ritz unit. In parts: the correlator as its widest lane, the solver as one lane, its sequencer, tree and reciprocal square root. The solver's correlation store is not laid out (see the known issues). Per-unit figures in the synthesis chapter | `make pnr-ecf` |
+| Netlists | routed netlists equal to the RTL, block netlist passes a top-level test and leaves reset known from X | every routed netlist but the Rayleigh-Ritz unit's proved equal to the released RTL (that one against its RTL before the last reciprocal square root change), the whole block's netlist passes `ecf_smoke` with 3,072 samples equal to the model, and every control output is known after reset from an X start | `make netcheck` (`make equiv-ecf`, `make gate-ecf`) |
+| Coverage | 90 % of lines and branches | 99.3 % of 2,088 lines and 98.5 % of 819 branches after the listed exclusions (95.9 % and 96.1 % before), every cover point of the test plan hit, 41 of the 42 cover properties of the RTL reached | `make coverage` |
 | Mutants | every planted fault caught, at most two waived | 29 of 30 killed, 1 waived as equivalent | `make mutants` |
-| Formal | bank ownership, ordering and the block store's nothing-lost property at small sizes | corner turn and ingest: bank ownership and block order unbounded (PDR), sample data order by BMC to 24 cycles. Block store: nothing lost, duplicated or reordered, and nothing released before publication, unbounded (k-induction, depth 4) | `make formal` |
+| Formal | bank ownership, ordering and the block store's nothing-lost property at small sizes | Corner turn and ingest: bank ownership unbounded (PDR), block and sample order within each block, nothing lost or added, unbounded (k-induction), sample data order also by BMC to 24 cycles. Block store: nothing lost, duplicated or reordered, and nothing released before publication, unbounded (k-induction). Control and ingest: the four counters (saturate, step, clear on write, a clear meeting an event) and the start-page rule with its three races, unbounded (k-induction) | `make formal` |
+
+## Release 1.0
+
+The ID register reads 0xECF00100 (block code 0xECF0, version 1.0). This release contains every unit of the
+block at the full parameter range: ingest and corner turn, the exact correlator, the block store, the eigen
+solver on 32 lanes with the Rayleigh-Ritz step at m + 3 Jacobi sweeps, the pipelined projection filter and
+the output, with the whole block synthesized at once, every unit laid out at both corners (the correlator and
+the solver as their sub-units), the routed netlists proved equal to the RTL, the block's netlist run from X
+and through its smoke test, and the proofs listed above. Its known issues are listed below. None of them is a
+missing feature, a data corruption or a hang.
 
 ## Known issues
 
-- Timing is signed off per unit only. `make synth-ecf` (the whole block at once) had not finished after 50
-  minutes in technology mapping, so `make synth-ecf-units` synthesizes each unit alone and the paths between
-  units are checked only by each unit's port budgets. No layout (`make pnr`), equivalence check or gate-level
-  run has been made for this block yet.
-- The accuracy target is met with a thin margin. The lowest case has 99.61 % of its pixels within bounds and
-  98.88 % within half of them, and the misses are pixels whose output is mostly noise because the blood was
-  removed with the clutter.
-- Five fixed Jacobi sweeps leave about 1 % of random 8 x 8 matrices above the rounding-level diagonal bound
-  (one such matrix is a case of the Rayleigh-Ritz bench), so the Rayleigh-Ritz chapter states a looser bound
-  that holds on every matrix the bench runs. A sixth sweep would add about 270 cycles to J(8).
-- The solver and Rayleigh-Ritz unit benches are left out of the coverage run, because Verilator spends over
-  half an hour compiling one generated function of each bench. The block's tests reach those units' lines.
-- The testbench accepts counters and status bits within 8 cycles of their port event, and the model leaves a
-  start page's use and the warm-start decision open between the earliest publication of a block's basis and its
-  first output beat, because publication is not seen at the ports. After a dropped block the model leaves the
-  page open for 8 cycles, where the interface chapter names two.
-- Three races are exercised only as far as the ports allow: a counter clear meeting an increment (only under a
-  steady stream of stray beats), a start-basis write on the edge of a page release (not exercised), and a
-  start-basis write on the edge of a block start (it lands on a page that a pending request already holds).
-- The counters never reach 0xFFFFFFFF in simulation and no proof covers this block's counters.
-- The random tests never reset the block and never commit an illegal set, no assertion holds TREADY high
-  within a block, the steady-state stall of small blocks is checked as an upper bound, and T = P·N exactly is
-  not tested.
-- The corner-turn proof runs at frame and block shapes of 2 x 2 to 4 x 3 and bounds the sample data order by
-  BMC to 24 cycles. The block-store proof runs at 8 samples with registers started at zero.
+- The whole-block synthesis misses the clock by 30 ps (1.1 %) by synthesis's estimate of layout, on the sum of
+  a solver lane's partial products into its complex product, so `make synth-ecf` ends with a miss. The lane laid
+  out alone meets setup by +1,147 ps at WC. A fix that forms one 31 x 22 partial product in place of two
+  11-bit slices, so that the sum adds four terms instead of six, was not made. Timed as written, with ideal
+  clocks and unbuffered nets, the netlist misses by 494 ps at the block store's read phase register, whose
+  fan-out layout buffers (the block store's own layout meets by +1,413 ps).
+- The layout is signed off by unit and sub-unit, because the whole block is about 1.5 million cells. The
+  correlator is laid out as its widest lane and the solver as one lane, its sequencer, its tree, the reciprocal
+  square root and the Rayleigh-Ritz unit. The solver's correlation store (238,734 cells) has no layout and no
+  equivalence proof, because its layout could not be finished in the time it was given. The Rayleigh-Ritz
+  unit's layout and proof are of its RTL before the reciprocal square root's product was split over two
+  stages, so `make netcheck` on the released RTL is expected to fail for it. The logic around the laid-out
+  sub-units, the wiring between them and the paths between units are timed only by synthesis (the synthesis
+  chapter lists them). Three of the proofs let an unknown of the RTL take any value (the corner turn's
+  six-entry queue, and `unique case` in the sequencer and the rank rule), and every proof starts after one
+  reset cycle with the registers free.
+- The accuracy target is met with a thin margin. The lowest case has 99.61 % of its pixels within bounds, and
+  the misses are pixels whose output is mostly noise because the blood was removed with the clutter.
+- The testbench accepts counters and status bits within 8 cycles of their port event. Publication is not seen
+  at the ports, so the model leaves a complete block's start page and the warm-start decision open between the
+  block's earliest publication and its first output beat.
+- The control's proof takes the start-basis store with free read data, the release race has no cover trace
+  (a legal block needs at least 512 beats), and a start-basis write on the edge after a write that clears
+  ENABLE cannot be made from one APB master. The corner turn's unbounded order proof assumes the properties
+  that its bank-ownership proof proves. The counters never reach 0xFFFFFFFF in simulation, only in the proof.
+- Outside the steady state of a fixed configuration, the input ready is checked only through the stall bounds,
+  and the steady state is taken to begin after the first block that stalls, which the runs show but nothing
+  proves.
+- The random reset tests put at least one round of traffic between resets, and no illegal request is decided
+  on the edge of a block start.
+- One run of `ecf_illegal_3` in a Verilator coverage build of an earlier revision, before the filter's
+  carry-save rework, gave one output sample 1 LSB off the model. The same commit built again without coverage
+  passed, the test has passed in every run since, and the cause was not found.
+- The corner-turn proofs run at frame and block shapes of 12 samples or fewer, and the block-store proof at 8
+  samples with registers started at zero.
 - At an output gain of 0 the testbench's orthogonality check is loose, because the output rounding allows
   about 0.7·Σ|v| LSB.
-- The lint of synthesis warns about reads that could pass the end of the reciprocal square root's table, the
-  filter's 96-word ensemble buffer and the six-entry corner-turn queue. No legal input reaches those indices.
+- The lint of synthesis warns that the corner turn's six-entry queue, a library fifo, could read past its end,
+  because its 3-bit pointers could count past 5. The fifo asserts in every test that its pointers stay below
+  its depth, and the corner turn's order proof proves it. It also warns that an unknown may pass an operator
+  into two states on lines of the filter, control, corner turn, solver and rank rule, whose source was not
+  traced.
+- The solver bench's vector file does not tell the Jacobi sweep count apart, so only the Rayleigh-Ritz bench
+  checks it. Five constant functions of the Rayleigh-Ritz unit and one of the filter are excluded from coverage,
+  because Verilator counts no line of a function that runs only at elaboration.
 - One planted fault (e24, the solver's warm-use reset value) is waived as equivalent.
+- No test reaches the block store's cover property of a basis published before the block's last sample is
+  stored.
 - The accuracy cases are committed as generated files of about 4.2 MB in `dv/ecf/tests/cases`.
-
 # Building and testing
 
-The test command is `make ci`, which runs `make lint`, `make elab`, `make formal`, `make coverage`,
-`make mutants` and `make test` over both blocks. `.ci/run` calls it, and it took about 35 minutes on 8 cores,
-past the half hour aimed at; the new block's Verilator builds and its corner-turn proof take most of the time
-it added. `make synth`, `make synth-ecf-units` and
-`make pnr` run outside CI. The color-flow block is laid out unit by unit, every unit at full size, from one flow
-configuration (`syn/config.mk`) and one SDC (`syn/cfi.sdc`), because the whole block is over 200,000 cells.
+The test command is `make ci`, which runs `make lint` and `make elab`, then `make formal`, `make coverage` and
+`make mutants` side by side, each with its own build folder and a share of the cores, and `make test` last,
+over both blocks. `.ci/run` calls it, and it took 26 minutes on 8 cores (`make ci` from a clean clone, 199 tests). `make synth`, `make synth-ecf-units`,
+`make pnr` and `make netcheck` run outside CI. Both blocks are laid out unit by unit from one flow configuration
+(`syn/config.mk`) and one SDC (`syn/cfi.sdc`): every color-flow unit at full size, and the eigenvector clutter
+filter's units whole or as their sub-units, as its known issues say.
 
 | target | what it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on each block's build, waivers in `rtl/lint.vlt` |
 | `make elab` | reads each block with synthesis semantics and refuses latches, loops, undriven and multiply driven nets |
 | `make test` | every test of `dv/tests.list` and `dv/ecf/tests.list` in the simulator, in parallel |
-| `make formal` | SymbiYosys proofs at small sizes: the color-flow corner turn, AXI writer and control counters, the filter's ingest and corner turn and its block store |
-| `make coverage` | the same tests in Verilator, line, branch and cover-point coverage of each block's `rtl/` files |
-| `make mutants` | the 30 planted faults of `dv/mutants/table.tsv` and the 30 of `dv/ecf/mutants/table.tsv`, each run on a copy against its test |
-| `make synth` | synthesis of both blocks at the slow corner, reports in `build/synth/` and `build/synth_ecf/` |
+| `make formal` | SymbiYosys proofs at small sizes, one target a proof (`make formal-NAME`): the color-flow corner turn, AXI writer and control counters, and the filter's corner turn with its ingest, its control with its ingest, and its block store |
+| `make coverage` | the same tests in Verilator, line, branch and cover-point coverage of each block's `rtl/` files (`make coverage-cfi`, `make coverage-ecf`) |
+| `make mutants` | the 30 planted faults of `dv/mutants/table.tsv` and the 30 of `dv/ecf/mutants/table.tsv`, each run on a copy against its test (`make mutants-cfi`, `make mutants-ecf`) |
+| `make synth` | synthesis of both blocks at the slow corner, the eigenvector clutter filter with its units kept (`make synth-ecf`), reports in `build/synth/` and `build/synth_ecf/` |
 | `make synth-ecf-units` | each unit of the eigenvector clutter filter synthesized alone, a line of cells, area and slack per unit |
-| `make pnr` | layout of each color-flow unit at both corners, then `make netcheck`: routed netlists against the RTL and the block's netlist in the simulator |
+| `make pnr` | layout of each unit of both blocks at both corners, then `make netcheck`; `make pnr-ecf` lays out the eigenvector clutter filter alone, and `UNITS=` names units or sub-units |
+| `make netcheck` | routed netlists against the RTL (`make equiv-cfi`, `make equiv-ecf`) and each block's synthesized netlist in the simulator from X and through a top-level test (`make gate-cfi`, `make gate-ecf`) |
 | `make tables` | regenerates the estimator's constant tables and the reciprocal square root's seed table |
 | `make cases` | regenerates the clutter cases of `dv/tests/cases` from a fixed seed |
 | `make precision-study` | the bit-exact study of the wall filter's fraction bits over the full-band clutter cases |
 | `make ecf-cases` | regenerates the eigenvector clutter filter's accuracy cases from a fixed seed |
 | `make ecf-precision-study` | the bit-exact study of the eigenvector clutter filter's formats over its accuracy cases |
+| `make ecf-jacobi-study` | the convergence of the bit-exact Rayleigh-Ritz step over random Hermitian matrices of seven kinds |
 | `make atan-bound` | checks the arctangent bound over every normalised 16-bit mantissa pair (about five minutes) |
 
 The simulator, synthesis and the other team tools are named only in `tools/`, whose README lists them with their versions.
