@@ -176,10 +176,12 @@ The specification is in `doc/ecf/`: `interface.rst` (ports, registers, framing, 
 The ID register reads 0xECF00100 (block code 0xECF0, version 1.0). This release contains every unit of the
 block at the full parameter range: ingest and corner turn, the exact correlator, the block store, the eigen
 solver on 32 lanes with the Rayleigh-Ritz step at m + 3 Jacobi sweeps, the pipelined projection filter and
-the output, with the whole block synthesized at once, every unit laid out at both corners (the correlator and
-the solver as their sub-units), the routed netlists proved equal to the RTL, the block's netlist run from X
-and through its smoke test, and the proofs listed above. Its known issues are listed below. None of them is a
-missing feature, a data corruption or a hang.
+the output. The whole block is synthesized at once, 30 ps short of the clock by synthesis's estimate. Every
+unit is laid out at both corners, the correlator and the solver as their sub-units, except the solver's
+correlation store, and every routed netlist is proved equal to the released RTL except the Rayleigh-Ritz
+unit's, which is one RTL change behind. The block's netlist is run from X and through its smoke test, and the
+proofs are those listed above. Its known issues are listed below. None of them is a missing feature, a data
+corruption or a hang.
 
 ## Known issues
 
