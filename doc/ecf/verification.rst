@@ -1014,8 +1014,9 @@ cover properties are reported but do not fail the target. The figures are in the
 
 ``dv/ecf/coverage/exclusions.txt`` excludes the regions under ```ifndef SYNTHESIS``, which hold assertion
 bookkeeping that is never built into the block, and the five constant functions of ``cfi_ecf_jacobi``
-(position permutation, Q source, H block, block table and round table), which run only at elaboration, so
-Verilator never counts their lines. No cover bin is excluded.
+(position permutation, Q source, H block, block table and round table) and the level count of
+``cfi_ecf_flt_csa``, which run only at elaboration, so Verilator never counts their lines. No cover bin is
+excluded.
 
 .. list-table:: Tests left out of the coverage run
    :header-rows: 1
