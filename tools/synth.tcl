@@ -1,12 +1,8 @@
-# words: output folder, thread count, and for another block its top and file list
+# words: output folder, thread count; the color-flow block, flat
 set out [lindex $argv 0]
 set threads [lindex $argv 1]
-set top [lindex $argv 2]
-set list [lindex $argv 3]
-if {$top eq ""} {
-  set top cfi_top
-  set list rtl/cfi.f
-}
+set top cfi_top
+set list rtl/cfi.f
 file mkdir $out
 
 source [file join [file dirname [info script]] synth_read.tcl]
@@ -24,11 +20,7 @@ report_checks -path_delay max -group_path_count 2000 -slack_max 0 -format end >>
 report_checks -path_delay max -path_count 5 > $out/paths.rpt
 
 # worst path ending in each unit
-if {$top eq "cfi_top"} {
-  set units {u_ctrl u_ingest u_corner_turn u_wall_filter u_autocorr u_spatial_avg u_estimator u_postproc u_axi_writer}
-} else {
-  set units {u_ctrl u_ingest u_corner_turn u_correlator u_block_store u_solver u_filter u_output}
-}
+set units {u_ctrl u_ingest u_corner_turn u_wall_filter u_autocorr u_spatial_avg u_estimator u_postproc u_axi_writer}
 set unit_report [open $out/units.rpt w]
 close $unit_report
 foreach unit $units {
