@@ -44,7 +44,7 @@ synth: synth-cfi synth-ecf
 synth-cfi: SYNTH_OUT = build/synth
 synth-cfi:
 	mkdir -p $(SYNTH_OUT)
-	$(SYNTH_RUN) $(SYNTH_OUT) $$(nproc) $(SYNTH_BLOCK) > $(SYNTH_OUT)/synth.log 2>&1 \
+	$(SYNTH_RUN) $(SYNTH_OUT) $$(nproc) > $(SYNTH_OUT)/synth.log 2>&1 \
 	  || { tail -20 $(SYNTH_OUT)/synth.log; exit 1; }
 	cat $(SYNTH_OUT)/area.rpt
 	head -3 $(SYNTH_OUT)/timing.rpt
