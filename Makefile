@@ -7,9 +7,12 @@ RTL_F := rtl/cfi.f
 TOP := cfi_top
 ECF_F := rtl/ecf.f
 ECF_TOP := cfi_ecf_top
-TEST_LISTS := dv/tests.list:$(RTL_F):$(TOP) dv/ecf/tests.list:$(ECF_F):$(ECF_TOP)
+DAS_F := rtl/das.f
+DAS_TOP := cfi_das_top
+TEST_LISTS := dv/tests.list:$(RTL_F):$(TOP) dv/ecf/tests.list:$(ECF_F):$(ECF_TOP) dv/das/tests.list:$(DAS_F):$(DAS_TOP)
 
-.PHONY: ci lint test elab tables cases precision-study ecf-cases ecf-precision-study ecf-jacobi-study synth synth-cfi synth-ecf synth-ecf-units pnr atan-bound formal clean mutants
+.PHONY: ci lint test elab tables cases precision-study ecf-cases ecf-precision-study ecf-jacobi-study synth synth-cfi synth-ecf synth-ecf-units pnr atan-bound formal clean mutants \
+  das-cases das-precision-study synth-das-units
 
 # the long checks run side by side, each with its own build folder and a share of the cores, and the tests last
 CI_SHARE ?= 4
@@ -26,6 +29,10 @@ lint:
 	  | tee build/lint_ecf.log
 	! grep -q '%Warning\|%Error' build/lint_ecf.log
 	slang --top $(ECF_TOP) -f $(ECF_F) -f dv/macros.f --lint-only
+	verilator --lint-only -Wall -Wno-fatal --top-module $(DAS_TOP) rtl/lint.vlt -f $(DAS_F) -f dv/macros.f 2>&1 \
+	  | tee build/lint_das.log
+	! grep -q '%Warning\|%Error' build/lint_das.log
+	slang --top $(DAS_TOP) -f $(DAS_F) -f dv/macros.f --lint-only
 
 test:
 	$(RUN_TESTS) '$(TESTS)' $(TEST_LISTS)
@@ -33,6 +40,7 @@ test:
 elab:
 	$(ELAB) $(TOP) $(RTL_F)
 	$(ELAB) $(ECF_TOP) $(ECF_F)
+	$(ELAB) $(DAS_TOP) $(DAS_F)
 
 tables:
 	python3 rtl/gen_est_tables.py > rtl/cfi_est_tables_pkg.sv
@@ -78,6 +86,29 @@ ecf-precision-study:
 # convergence of the Rayleigh-Ritz step's sweeps on random Hermitian matrices of every K
 ecf-jacobi-study:
 	python3 dv/ecf/numpy/precision_study.py --jacobi 200 --jobs $(or $(JOBS),2)
+
+# the beamformer's channel data cases and its bit-exact format study
+das-cases:
+	python3 dv/das/numpy/das_cases.py
+
+das-precision-study:
+	python3 dv/das/numpy/precision_study.py
+
+# each unit of the beamformer synthesized alone, a line of cells, area and slack per unit
+DAS_UNITS := cfi_das_ctrl cfi_das_ingest cfi_das_linegen cfi_das_lane cfi_das_sum cfi_das_output
+synth-das-units:
+	status=0; \
+	for unit in $(or $(UNITS),$(DAS_UNITS)); do \
+	  out=build/synth_das/$$unit; mkdir -p $$out; rm -f $$out/*.rpt; \
+	  $(SYNTH_UNIT_RUN) $$out $$unit $$(nproc) $(DAS_F) > $$out/synth.log 2>&1 || status=1; \
+	  cells=$$(awk '/ cells$$/ {print $$1; exit}' $$out/cells.rpt 2>/dev/null); \
+	  area=$$(awk '$$1 == "area" {print $$2}' $$out/area.rpt 2>/dev/null); \
+	  slack=$$(awk '$$1 == "worst" {print $$3}' $$out/timing.rpt 2>/dev/null); \
+	  [ -n "$$cells" ] && [ -n "$$area" ] && [ -n "$$slack" ] || { echo "$$unit: no report"; status=1; continue; }; \
+	  echo "$$unit cells $$cells area $$area worst_slack $$slack"; \
+	  if awk -v slack=$$slack 'BEGIN {exit !(slack < 0)}'; then echo "$$unit misses the clock"; status=1; fi; \
+	done; \
+	exit $$status
 
 # each unit of the eigenvector clutter filter synthesized alone, with a line of cells, area and slack per unit
 ECF_UNITS := cfi_ecf_ctrl cfi_ecf_ingest cfi_ecf_corner_turn cfi_ecf_correlator cfi_ecf_block_store \
@@ -145,8 +176,13 @@ atan-bound:
 	python3 dv/numpy/atan_bound.py
 
 # one target a proof, so that make -j runs them side by side
-FORMAL_PROOFS := corner_turn ctrl_counters axi_writer ecf_corner_turn ecf_block_store ecf_ctrl
+FORMAL_PROOFS := corner_turn ctrl_counters axi_writer ecf_corner_turn ecf_block_store ecf_ctrl \
+  das_halves das_order das_ctrl
 formal: $(addprefix formal-,$(FORMAL_PROOFS))
+
+formal-das_%:
+	mkdir -p build/formal
+	sby -f dv/das/formal/$*.sby --prefix build/formal/das_$*
 
 formal-ecf_%:
 	mkdir -p build/formal
@@ -157,18 +193,21 @@ formal-%:
 	sby -f dv/formal/$*.sby --prefix build/formal/$*
 
 .PHONY: coverage
-coverage: coverage-cfi coverage-ecf
+coverage: coverage-cfi coverage-ecf coverage-das
 
 coverage-%:
 	bash dv/coverage/run.sh $*
 
-mutants: mutants-cfi mutants-ecf
+mutants: mutants-cfi mutants-ecf mutants-das
 
 mutants-cfi:
 	python3 dv/mutants/run.py $(MUTANT_FLAGS)
 
 mutants-ecf:
 	python3 dv/mutants/run.py $(MUTANT_FLAGS) --table dv/ecf/mutants/table.tsv --waivers dv/ecf/mutants/waivers.tsv
+
+mutants-das:
+	python3 dv/mutants/run.py $(MUTANT_FLAGS) --table dv/das/mutants/table.tsv --waivers dv/das/mutants/waivers.tsv
 
 clean:
 	rm -rf build

@@ -1,0 +1,276 @@
+`include "cfi_assert.svh"
+
+module cfi_das_top
+  import cfi_das_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // channel data in
+    input  logic                s_axis_tvalid_i,
+    output logic                s_axis_tready_o,
+    input  logic [       127:0] s_axis_tdata_i,
+    input  logic [TuserInW-1:0] s_axis_tuser_i,
+
+    // beamformed lines out
+    output logic                 m_axis_tvalid_o,
+    input  logic                 m_axis_tready_i,
+    output logic [         31:0] m_axis_tdata_o,
+    output logic [TuserOutW-1:0] m_axis_tuser_o,
+    output logic                 m_axis_tlast_o,
+
+    // registers
+    input  logic                psel_i,
+    input  logic                penable_i,
+    input  logic                pwrite_i,
+    input  logic [ApbAddrW-1:0] paddr_i,
+    input  logic [ApbDataW-1:0] pwdata_i,
+    input  logic [         3:0] pstrb_i,
+    input  logic [         2:0] pprot_i,
+    output logic [ApbDataW-1:0] prdata_o,
+    output logic                pready_o,
+    output logic                pslverr_o,
+
+    output logic irq_done_o,
+    output logic irq_error_o
+);
+
+  localparam int unsigned FanoutCopies = 4;
+  localparam int unsigned LanesPerCopy = Lanes / FanoutCopies;
+
+  // control
+  logic enable;
+  cfi_das_cfg_t active_cfg;
+  cfi_das_cfg_t pending_cfg;
+  logic commit_pending;
+  logic commit_apply;
+
+  // firing events
+  logic firing_open;
+  logic firing_start;
+  logic firing_start_page;
+  logic firing_complete;
+  logic firing_drop;
+  logic firing_drop_page;
+  logic stray_beat;
+  logic firing_done;
+  logic firing_done_page;
+  logic saturated;
+
+  // geometry pages
+  cfi_das_pos_t [Pages-1:0][ChannelsMax-1:0] positions;
+  logic [Pages-1:0][WindowEntries-1:0][WindowW-1:0] window;
+  logic line_req;
+  cfi_das_line_access_t line_access;
+  logic line_ack;
+  logic [ApbDataW-1:0] line_rdata;
+
+  // ingest to line generator
+  logic desc_valid;
+  logic desc_ready;
+  cfi_das_desc_t desc;
+  logic fill_release;
+  logic fill_drop;
+  logic read_release;
+
+  // datapath
+  cfi_das_write_t write;
+  cfi_das_issue_t issue;
+  cfi_das_issue_t issue_stage_q;
+  cfi_das_issue_t [FanoutCopies-1:0] issue_copy_q;
+  cfi_das_lane_out_t [Lanes-1:0] lane_out;
+  logic sum_valid;
+  cfi_das_sample_t sum_sample;
+  logic credit;
+
+  cfi_das_ctrl u_ctrl (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .psel_i              (psel_i),
+      .penable_i           (penable_i),
+      .pwrite_i            (pwrite_i),
+      .paddr_i             (paddr_i),
+      .pwdata_i            (pwdata_i),
+      .pstrb_i             (pstrb_i),
+      .pprot_i             (pprot_i),
+      .prdata_o            (prdata_o),
+      .pready_o            (pready_o),
+      .pslverr_o           (pslverr_o),
+      .irq_done_o          (irq_done_o),
+      .irq_error_o         (irq_error_o),
+      .enable_o            (enable),
+      .active_cfg_o        (active_cfg),
+      .pending_cfg_o       (pending_cfg),
+      .commit_pending_o    (commit_pending),
+      .commit_apply_i      (commit_apply),
+      .firing_open_i       (firing_open),
+      .firing_start_i      (firing_start),
+      .firing_start_page_i (firing_start_page),
+      .firing_complete_i   (firing_complete),
+      .firing_drop_i       (firing_drop),
+      .firing_drop_page_i  (firing_drop_page),
+      .stray_beat_i        (stray_beat),
+      .firing_done_i       (firing_done),
+      .firing_done_page_i  (firing_done_page),
+      .saturated_i         (saturated),
+      .line_req_o          (line_req),
+      .line_access_o       (line_access),
+      .line_ack_i          (line_ack),
+      .line_rdata_i        (line_rdata),
+      .positions_o         (positions),
+      .window_o            (window)
+  );
+
+  cfi_das_ingest u_ingest (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .s_axis_tvalid_i     (s_axis_tvalid_i),
+      .s_axis_tready_o     (s_axis_tready_o),
+      .s_axis_tdata_i      (s_axis_tdata_i),
+      .s_axis_tuser_i      (s_axis_tuser_i),
+      .enable_i            (enable),
+      .active_cfg_i        (active_cfg),
+      .pending_cfg_i       (pending_cfg),
+      .commit_pending_i    (commit_pending),
+      .commit_apply_o      (commit_apply),
+      .firing_open_o       (firing_open),
+      .firing_start_o      (firing_start),
+      .firing_start_page_o (firing_start_page),
+      .firing_complete_o   (firing_complete),
+      .firing_drop_o       (firing_drop),
+      .firing_drop_page_o  (firing_drop_page),
+      .stray_beat_o        (stray_beat),
+      .write_o             (write),
+      .desc_valid_o        (desc_valid),
+      .desc_ready_i        (desc_ready),
+      .desc_o              (desc),
+      .fill_release_o      (fill_release),
+      .fill_drop_o         (fill_drop),
+      .read_release_i      (read_release)
+  );
+
+  cfi_das_linegen u_linegen (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .desc_valid_i   (desc_valid),
+      .desc_ready_o   (desc_ready),
+      .desc_i         (desc),
+      .fill_release_i (fill_release),
+      .fill_drop_i    (fill_drop),
+      .read_release_o (read_release),
+      .line_req_i     (line_req),
+      .line_access_i  (line_access),
+      .line_ack_o     (line_ack),
+      .line_rdata_o   (line_rdata),
+      .credit_i       (credit),
+      .issue_o        (issue)
+  );
+
+  // issue fan-out, one copy for every eight lanes
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_stage_q.tag.valid <= 1'b0;
+      for (int copy = 0; copy < FanoutCopies; copy++) begin
+        issue_copy_q[copy].tag.valid <= 1'b0;
+      end
+    end else begin
+      issue_stage_q.tag.valid <= issue.tag.valid;
+      for (int copy = 0; copy < FanoutCopies; copy++) begin
+        issue_copy_q[copy].tag.valid <= issue_stage_q.tag.valid;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    issue_stage_q.tag.first <= issue.tag.first;
+    issue_stage_q.tag.last <= issue.tag.last;
+    issue_stage_q.tag.group <= issue.tag.group;
+    issue_stage_q.tag.slot <= issue.tag.slot;
+    issue_stage_q.tag.paired <= issue.tag.paired;
+    issue_stage_q.tag.page <= issue.tag.page;
+    issue_stage_q.tag.shift <= issue.tag.shift;
+    issue_stage_q.half <= issue.half;
+    issue_stage_q.samples <= issue.samples;
+    issue_stage_q.mask <= issue.mask;
+    issue_stage_q.rho <= issue.rho;
+    issue_stage_q.x <= issue.x;
+    issue_stage_q.z <= issue.z;
+    issue_stage_q.t <= issue.t;
+    issue_stage_q.psi <= issue.psi;
+    issue_stage_q.a <= issue.a;
+    issue_stage_q.recip <= issue.recip;
+    issue_stage_q.recip_shift <= issue.recip_shift;
+    for (int copy = 0; copy < FanoutCopies; copy++) begin
+      issue_copy_q[copy].tag.first <= issue_stage_q.tag.first;
+      issue_copy_q[copy].tag.last <= issue_stage_q.tag.last;
+      issue_copy_q[copy].tag.group <= issue_stage_q.tag.group;
+      issue_copy_q[copy].tag.slot <= issue_stage_q.tag.slot;
+      issue_copy_q[copy].tag.paired <= issue_stage_q.tag.paired;
+      issue_copy_q[copy].tag.page <= issue_stage_q.tag.page;
+      issue_copy_q[copy].tag.shift <= issue_stage_q.tag.shift;
+      issue_copy_q[copy].half <= issue_stage_q.half;
+      issue_copy_q[copy].samples <= issue_stage_q.samples;
+      issue_copy_q[copy].mask <= issue_stage_q.mask;
+      issue_copy_q[copy].rho <= issue_stage_q.rho;
+      issue_copy_q[copy].x <= issue_stage_q.x;
+      issue_copy_q[copy].z <= issue_stage_q.z;
+      issue_copy_q[copy].t <= issue_stage_q.t;
+      issue_copy_q[copy].psi <= issue_stage_q.psi;
+      issue_copy_q[copy].a <= issue_stage_q.a;
+      issue_copy_q[copy].recip <= issue_stage_q.recip;
+      issue_copy_q[copy].recip_shift <= issue_stage_q.recip_shift;
+    end
+  end
+
+  // lanes
+  for (genvar lane = 0; lane < Lanes; lane++) begin : gen_lane
+    cfi_das_pos_t [Pages-1:0][Slots-1:0] lane_positions;
+
+    for (genvar page = 0; page < Pages; page++) begin : gen_page
+      assign lane_positions[page][0] = positions[page][lane];
+      assign lane_positions[page][1] = positions[page][lane+Lanes];
+    end
+
+    cfi_das_lane #(
+        .LaneIndex(lane)
+    ) u_lane (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .issue_i    (issue_copy_q[lane/LanesPerCopy]),
+        .write_i    (write),
+        .positions_i(lane_positions),
+        .window_i   (window),
+        .out_o      (lane_out[lane])
+    );
+  end
+
+  cfi_das_sum u_sum (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .tag_i   (issue_copy_q[0].tag),
+      .lane_i  (lane_out),
+      .valid_o (sum_valid),
+      .sample_o(sum_sample)
+  );
+
+  cfi_das_output u_output (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .valid_i           (sum_valid),
+      .sample_i          (sum_sample),
+      .m_axis_tvalid_o   (m_axis_tvalid_o),
+      .m_axis_tready_i   (m_axis_tready_i),
+      .m_axis_tdata_o    (m_axis_tdata_o),
+      .m_axis_tuser_o    (m_axis_tuser_o),
+      .m_axis_tlast_o    (m_axis_tlast_o),
+      .credit_o          (credit),
+      .firing_done_o     (firing_done),
+      .firing_done_page_o(firing_done_page),
+      .saturated_o       (saturated)
+  );
+
+  `CFI_ASSERT_KNOWN(IssueValidKnown, issue.tag.valid)
+  `CFI_ASSERT(IssueLatencyMatch, RamLatency == IssueFanout + LaneReadLatency)
+  `CFI_ASSERT(CreditLoopCovered, OutQueueDepth >= CreditLoop)
+
+endmodule
