@@ -100,7 +100,7 @@ synth-das-units:
 	status=0; \
 	for unit in $(or $(UNITS),$(DAS_UNITS)); do \
 	  out=build/synth_das/$$unit; mkdir -p $$out; rm -f $$out/*.rpt; \
-	  $(SYNTH_UNIT_RUN) $$out $$unit $$(nproc) $(DAS_F) > $$out/synth.log 2>&1 || status=1; \
+	  $(SYNTH_UNIT_RUN) $$out $$unit $${SYNTH_THREADS:-$$(nproc)} $(DAS_F) > $$out/synth.log 2>&1 || status=1; \
 	  cells=$$(awk '/ cells$$/ {print $$1; exit}' $$out/cells.rpt 2>/dev/null); \
 	  area=$$(awk '$$1 == "area" {print $$2}' $$out/area.rpt 2>/dev/null); \
 	  slack=$$(awk '$$1 == "worst" {print $$3}' $$out/timing.rpt 2>/dev/null); \
