@@ -126,7 +126,7 @@ package cfi_das_pkg;
 
   // output credits cover issue to queue, queue to port and the credit return
   localparam int unsigned IssueToQueue = IssueFanout + LaneLatency + SumLatency;
-  localparam int unsigned QueueToPort = 2;
+  localparam int unsigned QueueToPort = 4;
   localparam int unsigned CreditReturn = 1;
   localparam int unsigned CreditLoop = IssueToQueue + QueueToPort + CreditReturn;
   localparam int unsigned OutQueueDepth = 128;
