@@ -1,0 +1,2 @@
++incdir+dv/das/unit
+dv/das/unit/tb_das_lane.sv
