@@ -345,4 +345,27 @@ package cfi_das_pkg;
     logic [3:0] strb;
   } cfi_das_line_access_t;
 
+  // line generator latencies: ram read, stepping, reciprocal
+  localparam int unsigned LgStepLatency = 3;
+  localparam int unsigned LgRecipLatency = 8;
+  localparam int unsigned LgPointLatency = 1 + LgStepLatency + LgRecipLatency;
+
+  // line table entry, the twelve fields in table order with the bases at coordinate width
+  typedef struct packed {
+    logic signed [CoordW-1:0] x0;
+    logic signed [CoordW-1:0] z0;
+    logic signed [CoordW-1:0] t0;
+    logic [PsiW-1:0] psi0;
+    logic signed [CoordW-1:0] a0;
+    logic signed [CoordW-1:0] r0;
+    logic signed [StepW-1:0] x_step;
+    logic signed [StepW-1:0] z_step;
+    logic signed [StepW-1:0] t_step;
+    logic [PsiW-1:0] psi_step;
+    logic signed [StepW-1:0] a_step;
+    logic signed [StepW-1:0] r_step;
+  } cfi_das_line_t;
+
+  localparam int unsigned LineEntryW = $bits(cfi_das_line_t);
+
 endpackage

@@ -7,6 +7,7 @@ rtl/cfi_sram_1r1w.sv
 rtl/cfi_das_ctrl_pages.sv
 rtl/cfi_das_ctrl.sv
 rtl/cfi_das_ingest.sv
+rtl/cfi_das_recip_table_pkg.sv
 rtl/cfi_das_lg_recip.sv
 rtl/cfi_das_lg_step.sv
 rtl/cfi_das_linegen.sv
