@@ -1,0 +1,105 @@
+// Rounds of random sets on alternating pages, each committed while enabled so that it applies at a firing
+// start, with random geometry, data, first lines, group bits, masks, backpressure and gaps, and now and then a
+// firing cut short, a first line past the table or stray beats.
+class cfi_das_test_random extends cfi_das_test_base;
+
+  cfi_das_tb_cfg random_cfg;
+  int sent_by_round[$];
+  int good_firings;
+  int dropped_firings;
+
+  function cfi_das_cfg_t draw();
+    cfi_das_cfg_t cfg;
+    if (!random_cfg.randomize()) error("configuration randomize failed");
+    cfg = random_cfg.value();
+    return cfg;
+  endfunction
+
+  // good firings sent in rounds up to and including the given one
+  function int good_through(int round);
+    int total;
+    total = 0;
+    for (int r = 0; r <= round && r < sent_by_round.size(); r++) total += sent_by_round[r];
+    return total;
+  endfunction
+
+  task body();
+    int rounds;
+    int faults;
+    cfi_das_cfg_t last_cfg;
+    int last_first;
+    rounds = arg("rounds", 6);
+    faults = arg("faults", 15);
+    random_cfg = new();
+    random_cfg.max_beats = arg("max_beats", 1024);
+    random_cfg.max_reads = arg("max_reads", 1024);
+    env.write_reg(RegIrqEnable, 32'h3F);
+    for (int round = 0; round < rounds; round++) begin
+      cfi_das_cfg_t cfg;
+      cfi_das_tb_geometry_e kind;
+      cfi_das_tb_window_e window;
+      cfi_das_tb_page page;
+      int first;
+      int count;
+      int good;
+      real fit;
+
+      // The page of two rounds ago is free once the last round's commit has applied and its own firings are
+      // out, so the source drains first.
+      env.wait_stream_idle();
+      while (env.scoreboard.firings_seen < good_through(round - 2)) env.wait_cycles(16);
+      cfg = draw();
+      cfg.page = 1'(round % 2);
+      kind = cfi_das_tb_geometry_e'($urandom_range(GeometryLinear, GeometryRandom));
+      window = cfi_das_tb_window_e'($urandom_range(WindowRect, WindowRandom));
+      first = $urandom_range(0, LineEntries - int'(cfg.lines));
+      fit = cfi_das_tb_fixed::uniform(0.6, 1.3);
+      page = cfi_das_tb_geometry::physical(kind, cfg, first, window, fit);
+      $display("random: round %0d %s, lines from %0d, %s", round, cfi_das_tb_cfg::text(cfg), first, page.label);
+      env.load_for(cfg, page, first);
+      env.program_cfg(cfg);
+      if (round == 0) begin
+        env.commit();
+        env.enable();
+      end else env.commit();
+
+      count = $urandom_range(1, 3);
+      good = 0;
+      for (int n = 0; n < count; n++) begin
+        int choice;
+        choice = $urandom_range(0, 99);
+        if (choice < faults / 3) begin
+          env.send_firing(cfg, first, DataRandom, 1'b1, $urandom_range(1, cfi_das_tb_cfg::beats(cfg) - 1));
+          env.coverage.sample_event(EventCutShort);
+          dropped_firings++;
+        end else if (choice < 2 * faults / 3) begin
+          env.send_firing(cfg, LineEntries - int'(cfg.lines) + $urandom_range(1, int'(cfg.lines)), DataRandom,
+                          1'b0);
+          env.coverage.sample_event(EventFirstLine);
+          dropped_firings++;
+        end else begin
+          env.send_firing(cfg, first, cfi_das_tb_data_e'($urandom_range(DataRandom, DataImpulse)),
+                          1'($urandom_range(0, 1)));
+          good++;
+          if (choice < faults) send_stray($urandom_range(1, 6));
+        end
+      end
+      sent_by_round.push_back(good);
+      good_firings += good;
+      last_cfg = cfg;
+      last_first = first;
+    end
+
+    // a firing cut short at the very end is only dropped by the next start
+    env.send_firing(last_cfg, last_first, DataRandom, 1'b0);
+    good_firings++;
+    env.wait_drained();
+    if (env.scoreboard.firings_seen != good_firings)
+      error($sformatf("random: %0d firings out, %0d complete firings sent", env.scoreboard.firings_seen,
+                      good_firings));
+    expect_counter(RegFiringsDone, good_firings, "random");
+    expect_counter(RegFiringsDropped, dropped_firings, "random");
+    $display("random: %0d rounds, %0d firings out, %0d dropped", rounds, good_firings, dropped_firings);
+  endtask
+
+endclass
