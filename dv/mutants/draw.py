@@ -30,8 +30,18 @@ ECF_UNITS = {
     "ctrl": (["rtl/cfi_ecf_ctrl.sv", "rtl/cfi_ecf_ctrl_*.sv"], "ecf_random_1"),
 }
 
+DAS_UNITS = {
+    "ctrl": (["rtl/cfi_das_ctrl.sv", "rtl/cfi_das_ctrl_*.sv"], "das_pages_held"),
+    "ingest": (["rtl/cfi_das_ingest.sv"], "das_framing_all"),
+    "linegen": (["rtl/cfi_das_linegen.sv", "rtl/cfi_das_lg_*.sv"], "das_random_1"),
+    "lane": (["rtl/cfi_das_lane.sv", "rtl/cfi_das_lane_*.sv"], "das_lane_unit"),
+    "sum": (["rtl/cfi_das_sum.sv"], "das_random_1"),
+    "output": (["rtl/cfi_das_output.sv"], "das_random_backpressure"),
+}
+
 # units, table and id prefix of each block
-BLOCKS = {"cfi": (UNITS, "dv/mutants/table.tsv", "m"), "ecf": (ECF_UNITS, "dv/ecf/mutants/table.tsv", "e")}
+BLOCKS = {"cfi": (UNITS, "dv/mutants/table.tsv", "m"), "ecf": (ECF_UNITS, "dv/ecf/mutants/table.tsv", "e"),
+          "das": (DAS_UNITS, "dv/das/mutants/table.tsv", "d")}
 
 CONTROL_WORDS = re.compile(
     r"valid|ready|state|count|ptr|last|first|enable|pending|owner|bank|full|empty|token|drop|abort|"
@@ -140,7 +150,7 @@ def main():
     half = wanted // 2
     drawn += spread(shuf(pools["control"], args.seed), wanted - half)
     drawn += spread(shuf(pools["datapath"], args.seed), half)
-    next_id = max((int(row[0].lstrip("me")) for row in existing), default=0) + 1
+    next_id = max((int(row[0][len(prefix):]) for row in existing), default=0) + 1
     with table.open("a") as handle:
         if not existing:
             handle.write("# deliberate test bugs: each row is one planted fault, applied to a copy only\n")
