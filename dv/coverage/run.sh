@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# words: the block (cfi or ecf); builds every testbench of the block's test list in Verilator with line and
+# words: the block (cfi, ecf or das); builds every testbench of the block's test list in Verilator with line and
 # user coverage, runs the list, merges and reports
 set -u -o pipefail
 block=${1:-cfi}
@@ -8,6 +8,8 @@ case $block in
     out=${COVERAGE_OUT:-build/coverage} ;;
   ecf) list=dv/ecf/tests.list rtl_list=rtl/ecf.f skip=dv/ecf/coverage/skip.txt
     exclusions=dv/ecf/coverage/exclusions.txt out=${COVERAGE_OUT:-build/coverage_ecf} ;;
+  das) list=dv/das/tests.list rtl_list=rtl/das.f skip=dv/das/coverage/skip.txt
+    exclusions=dv/das/coverage/exclusions.txt out=${COVERAGE_OUT:-build/coverage_das} ;;
   *) echo "coverage: unknown block $block"; exit 1 ;;
 esac
 jobs=${JOBS:-$(nproc)}
