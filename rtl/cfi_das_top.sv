@@ -52,6 +52,8 @@ module cfi_das_top
   logic firing_complete;
   logic firing_drop;
   logic firing_drop_page;
+  logic firing_cut;
+  logic firing_cut_page;
   logic stray_beat;
   logic firing_done;
   logic firing_done_page;
@@ -109,6 +111,8 @@ module cfi_das_top
       .firing_complete_i   (firing_complete),
       .firing_drop_i       (firing_drop),
       .firing_drop_page_i  (firing_drop_page),
+      .firing_cut_i        (firing_cut),
+      .firing_cut_page_i   (firing_cut_page),
       .stray_beat_i        (stray_beat),
       .firing_done_i       (firing_done),
       .firing_done_page_i  (firing_done_page),
@@ -139,6 +143,8 @@ module cfi_das_top
       .firing_complete_o   (firing_complete),
       .firing_drop_o       (firing_drop),
       .firing_drop_page_o  (firing_drop_page),
+      .firing_cut_o        (firing_cut),
+      .firing_cut_page_o   (firing_cut_page),
       .stray_beat_o        (stray_beat),
       .write_o             (write),
       .desc_valid_o        (desc_valid),

@@ -365,7 +365,8 @@ Framing errors
        firing start among them opens a new firing, and the dropped firing is not counted again.
    * - Beats after a firing's W-th beat and before the next firing start
      - Stray. The firing before them is complete and is output.
-   * - Beats before the first firing start after ENABLE is set, and every beat while ENABLE is 0
+   * - Beats before the first firing start after ENABLE is set, and every beat while ENABLE is 0, also the
+       remaining beats of a firing dropped for its first line
      - Stray
    * - ENABLE cleared while a firing is open
      - The partial firing is dropped. Firings already complete finish and are output.
@@ -404,6 +405,7 @@ clock edge that ends its access phase, and a read returns the register contents 
 Reserved bits read as zero and ignore writes. ``pstrb_i`` selects the bytes written in every writable register
 and window. Writes to the read-only registers ID and STATUS complete without an error and change nothing.
 Accesses to unmapped addresses complete with ``pslverr_o`` set, reads return zero, and writes change nothing.
+This includes the unmapped words inside the page windows, which never set IRQ_STATUS.PAGE.
 
 .. list-table::
    :header-rows: 1
@@ -525,8 +527,9 @@ Interrupts
    * - DONE
      - A firing's last sample is taken on the output
    * - STOPPED
-     - ENABLE is 0 and the pipeline has emptied after ENABLE was cleared, that is on the first edge after the
-       clearing write at which STATUS[5] reads 0. Setting ENABLE again before then cancels it.
+     - ENABLE is 0 and the pipeline has emptied after a write changed ENABLE from 1 to 0, that is on the first
+       edge after that write at which STATUS[5] reads 0. Setting ENABLE again before then cancels it. A write
+       of 0 while ENABLE is already 0 does not set it.
    * - DROPPED
      - A firing is dropped
    * - SATURATED
@@ -545,7 +548,9 @@ Counters
 The four counters are 32 bits wide and saturate at 0xFFFFFFFF. Any write to a counter's address clears it,
 whatever the data and strobes, and completes without an error. Counters and status bits are updated a few
 cycles after the event at the port that causes them, and that latency is not specified, so software and tests
-must not depend on the exact cycle. It is at most 8 cycles.
+must not depend on the exact cycle. It is at most 8 cycles. This holds for STATUS[5:2] and IRQ_STATUS too.
+CONTROL, STATUS[1:0] and the shadows change only by APB writes and by a commit applying, and have no such
+latency.
 
 Configuration and commit
 ------------------------
@@ -567,8 +572,8 @@ there is no other illegal kind.
 A commit is requested by writing CONTROL with COMMIT set. When the shadow set is illegal in the access phase
 of that write, the write is refused: it completes with ``pslverr_o`` set, IRQ_STATUS.CONFIG is set, and
 neither ENABLE nor the active set changes. Otherwise the request becomes pending. A shadow write can make the
-set illegal while a request is pending. The request is then refused on the edge after that write completes:
-the pending bit clears, IRQ_STATUS.CONFIG is set, and the active set is unchanged. Legality is kept in a
+set illegal while a request is pending. The request is then refused on the second edge after that write
+completes: the pending bit clears, IRQ_STATUS.CONFIG is set, and the active set is unchanged. Legality is kept in a
 register computed every cycle from the shadows, so in the cycle after a shadow write a pending request neither
 applies nor is refused. A legal pending request applies in one clock edge, which copies the shadows to the
 active set and clears the pending bit:
@@ -608,6 +613,9 @@ Requests meeting in one cycle
      - The firing still holds the page, so the write is refused
    * - Page write on the edge of a drop, or on the next edge
      - The dropped firing still holds its page, so the write is refused
+   * - Firing start that cuts a firing short and is itself dropped for its first line
+     - Both firings are dropped on that edge and FIRINGS_DROPPED counts two. Each holds its own page up to and
+       including the next edge.
    * - Line table access and the line generator's fetch of the same page
      - The APB access goes first and the fetch waits
 
