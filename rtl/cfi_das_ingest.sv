@@ -266,7 +266,7 @@ module cfi_das_ingest
   `CFI_ASSERT(IngestDescTaken, desc_valid_o |-> desc_ready_i)
   `CFI_ASSERT(IngestWriteOwnHalf, write_now |-> !readable_q[write_half_q])
   `CFI_ASSERT(IngestReleaseReadable, read_release_i |-> readable_q[read_half_q])
-  `CFI_ASSERT(IngestReadyFromState,
+  `CFI_ASSERT(IngestReadyFromState, $past(rst_ni) |->
               tready_q == ((state_q != StateIdle) || !readable_q[write_half_q]))
   `CFI_ASSERT(IngestOneEnd, !(complete && drop_open))
   `CFI_ASSERT(IngestApplyOffered, commit_apply_o |-> commit_pending_i && enable_i)

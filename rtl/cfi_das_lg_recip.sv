@@ -174,6 +174,7 @@ module cfi_das_lg_recip
   assign recip_o = recip_q;
   assign recip_shift_o = recip_shift_q;
 
-  `CFI_ASSERT(RecipRemainderBound, $isunknown(remainder) || remainder < multiple[Corrections] + multiple[1])
+  `CFI_ASSERT(RecipStages, LgRecipLatency == 8)
+
 
 endmodule

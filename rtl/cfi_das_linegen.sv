@@ -587,6 +587,9 @@ module cfi_das_linegen
   `CFI_ASSERT(LgQueueLatency, QueueDepth >= LgPointLatency + 2)
   `CFI_ASSERT(LgLineRequestGap, line_req_i |=> !line_req_i)
   `CFI_ASSERT(LgFetchInTable, fetch_go |-> 32'(fetch_entry) < LineEntries)
+  `CFI_ASSERT(LgRecipRange, point_in.tag.live |-> point_in.recip > RecipW'(1 << 19)
+              && point_in.recip <= RecipW'(1 << 20) && point_in.recip_shift >= 5'd12
+              && point_in.recip_shift <= 5'd26)
   `CFI_ASSERT(LgStateDisjoint, !(launch && fetch_write_q && (produce_set == fetch_write_set_q)))
   `CFI_ASSERT_KNOWN(LgIssueValidKnown, issue_o.tag.valid)
   `CFI_ASSERT(LgIssueKnown, issue_o.tag.valid |-> !$isunknown(issue_o))
