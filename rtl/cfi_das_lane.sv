@@ -22,7 +22,7 @@ module cfi_das_lane
 
   // stage of each result, counted from the issue
   localparam int unsigned ApodLatency = 7;
-  localparam int unsigned RotateLatency = 4 + CordicIters;
+  localparam int unsigned RotateLatency = 4 + CordicIters / 2;
   localparam int unsigned TauStage = LaneReadLatency - 1;
   localparam int unsigned DataStage = LaneReadLatency + 1;
   localparam int unsigned RotateStage = DataStage + RotateLatency;

@@ -30,6 +30,7 @@ module cfi_das_lane_rotate
   localparam int unsigned HighLowW = PhaseProdW - TauSplit;
   localparam int unsigned LowHighW = PhaseProdW - RhoSplit;
   localparam int unsigned LowLowW = TauSplit + RhoSplit;
+  localparam int unsigned CordicStages = CordicIters / 2;
   localparam int unsigned QuadrantW = 2;
   localparam int unsigned ResidualW = PhaseW - QuadrantW;
   localparam int unsigned AngleShift = AngleW - PhaseW;
@@ -65,7 +66,7 @@ module cfi_das_lane_rotate
   logic [PhaseW-1:0] phase2_q;
   logic [PhaseW-1:0] phase3_q;
 
-  vector_t vector[CordicIters+1];
+  vector_t vector[CordicStages+1];
 
   logic signed [InterpSumW-1:0] sum_re;
   logic signed [InterpSumW-1:0] sum_im;
@@ -151,17 +152,35 @@ module cfi_das_lane_rotate
     vector[0].z <= AngleW'({phase3_q[ResidualW-1:0], AngleShift'(0)});
   end
 
-  // iterations, one a stage
-  for (genvar i = 0; i < CordicIters; i++) begin : gen_iter
-    always_ff @(posedge clk_i) begin
-      if (!vector[i].z[AngleW-1]) begin
-        vector[i+1].x <= vector[i].x - (vector[i].y >>> i);
-        vector[i+1].y <= vector[i].y + (vector[i].x >>> i);
-        vector[i+1].z <= vector[i].z - $signed(CordicAngle[i]);
+  // iterations, two a stage
+  for (genvar stage = 0; stage < CordicStages; stage++) begin : gen_iter
+    localparam int unsigned First = 2 * stage;
+    localparam int unsigned Second = First + 1;
+
+    vector_t middle;
+
+    always_comb begin
+      middle = vector[stage];
+      if (!vector[stage].z[AngleW-1]) begin
+        middle.x = vector[stage].x - (vector[stage].y >>> First);
+        middle.y = vector[stage].y + (vector[stage].x >>> First);
+        middle.z = vector[stage].z - $signed(CordicAngle[First]);
       end else begin
-        vector[i+1].x <= vector[i].x + (vector[i].y >>> i);
-        vector[i+1].y <= vector[i].y - (vector[i].x >>> i);
-        vector[i+1].z <= vector[i].z + $signed(CordicAngle[i]);
+        middle.x = vector[stage].x + (vector[stage].y >>> First);
+        middle.y = vector[stage].y - (vector[stage].x >>> First);
+        middle.z = vector[stage].z + $signed(CordicAngle[First]);
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (!middle.z[AngleW-1]) begin
+        vector[stage+1].x <= middle.x - (middle.y >>> Second);
+        vector[stage+1].y <= middle.y + (middle.x >>> Second);
+        vector[stage+1].z <= middle.z - $signed(CordicAngle[Second]);
+      end else begin
+        vector[stage+1].x <= middle.x + (middle.y >>> Second);
+        vector[stage+1].y <= middle.y - (middle.x >>> Second);
+        vector[stage+1].z <= middle.z + $signed(CordicAngle[Second]);
       end
     end
   end
@@ -173,7 +192,7 @@ module cfi_das_lane_rotate
     low_high[TauSplit+RhoHighW-1:LowHighW]
   };
 
-  assign re_o = vector[CordicIters].x;
-  assign im_o = vector[CordicIters].y;
+  assign re_o = vector[CordicStages].x;
+  assign im_o = vector[CordicStages].y;
 
 endmodule

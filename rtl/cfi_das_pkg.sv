@@ -119,7 +119,7 @@ package cfi_das_pkg;
   localparam int unsigned IssueFanout = 2;
   localparam int unsigned LaneReadLatency = 21;
   localparam int unsigned LaneWriteLatency = 1;
-  localparam int unsigned LaneLatency = 46;
+  localparam int unsigned LaneLatency = 37;
   localparam int unsigned SumLatency = 10;
   localparam int unsigned RamLatency = IssueFanout + LaneReadLatency;
   localparam int unsigned IngestWriteDelay = RamLatency - LaneWriteLatency;
