@@ -196,11 +196,11 @@ module cfi_das_ingest
   // write bus, delayed so that writes reach the ram ports as late as reads
   always_comb begin
     write_beat.valid = write_now;
-    write_beat.half = write_half_q;
-    write_beat.slot = pos_group[QuadIdxW];
-    write_beat.quad = pos_group[QuadIdxW-1:0];
+    write_beat.half  = write_half_q;
+    write_beat.slot  = pos_group[QuadIdxW];
+    write_beat.quad  = pos_group[QuadIdxW-1:0];
     write_beat.index = pos_sample;
-    write_beat.data = s_axis_tdata_i;
+    write_beat.data  = s_axis_tdata_i;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -266,8 +266,8 @@ module cfi_das_ingest
   `CFI_ASSERT(IngestDescTaken, desc_valid_o |-> desc_ready_i)
   `CFI_ASSERT(IngestWriteOwnHalf, write_now |-> !readable_q[write_half_q])
   `CFI_ASSERT(IngestReleaseReadable, read_release_i |-> readable_q[read_half_q])
-  `CFI_ASSERT(IngestReadyFromState, $past(rst_ni) |->
-              tready_q == ((state_q != StateIdle) || !readable_q[write_half_q]))
+  `CFI_ASSERT(IngestReadyFromState,
+              $past(rst_ni) |-> tready_q == ((state_q != StateIdle) || !readable_q[write_half_q]))
   `CFI_ASSERT(IngestOneEnd, !(complete && drop_open))
   `CFI_ASSERT(IngestApplyOffered, commit_apply_o |-> commit_pending_i && enable_i)
   `CFI_ASSERT(IngestNothingWhileDisabled, !enable_i |-> !start && !write_now)

@@ -75,7 +75,7 @@ module cfi_das_lg_recip
   logic [2:0] step;
 
   always_ff @(posedge clk_i) begin
-    scaled_range_q <= $signed({1'b0, alpha_i}) * range_i;
+    scaled_range_q   <= $signed({1'b0, alpha_i}) * range_i;
     half_width_min_q <= half_width_min_i;
   end
 
@@ -147,7 +147,7 @@ module cfi_das_lg_recip
     estimate_product_q <= RemainderW'(estimate_q * norm6_q);
   end
 
-  assign remainder = -estimate_product_q;
+  assign remainder   = -estimate_product_q;
 
   // multiples of Hn side by side, so the compares run in parallel
   assign multiple[0] = '0;

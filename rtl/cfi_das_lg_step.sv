@@ -6,7 +6,7 @@ module cfi_das_lg_step
     input logic clk_i,
     input logic rst_ni,
 
-    input cfi_das_line_t             line_i,
+    input cfi_das_line_t                 line_i,
     input logic          [DepthIdxW-1:0] depth_i,
 
     output logic signed [CoordW-1:0] x_o,
@@ -58,10 +58,10 @@ module cfi_das_lg_step
 
   always_ff @(posedge clk_i) begin
     for (int c = 0; c < Coords; c++) begin
-      base2_q[c] <= base_q[c];
+      base2_q[c]   <= base_q[c];
       product_q[c] <= step_q[c] * $signed({1'b0, depth_q});
     end
-    psi_base2_q <= psi_base_q;
+    psi_base2_q   <= psi_base_q;
     psi_product_q <= PsiW'(psi_step_q * depth_q);
   end
 
@@ -79,11 +79,11 @@ module cfi_das_lg_step
     psi_q <= PhaseW'((psi_base2_q + psi_product_q) >> (PsiW - PhaseW));
   end
 
-  assign x_o = value_q[0];
-  assign z_o = value_q[1];
-  assign t_o = value_q[2];
-  assign a_o = value_q[3];
-  assign r_o = value_q[4];
+  assign x_o   = value_q[0];
+  assign z_o   = value_q[1];
+  assign t_o   = value_q[2];
+  assign a_o   = value_q[3];
+  assign r_o   = value_q[4];
   assign psi_o = psi_q;
 
   `CFI_ASSERT(StepLatency, LgStepLatency == 3)

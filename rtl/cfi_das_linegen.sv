@@ -15,10 +15,10 @@ module cfi_das_linegen
     output logic          read_release_o,
 
     // line table window
-    input  logic                 line_req_i,
-    input  cfi_das_line_access_t line_access_i,
-    output logic                 line_ack_o,
-    output logic [ApbDataW-1:0] line_rdata_o,
+    input  logic                                line_req_i,
+    input  cfi_das_line_access_t                line_access_i,
+    output logic                                line_ack_o,
+    output logic                 [ApbDataW-1:0] line_rdata_o,
 
     // output credits and the issue broadcast
     input  logic           credit_i,
@@ -226,7 +226,7 @@ module cfi_das_linegen
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fetch_count_q <= '0;
-      fetch_read_q <= 1'b0;
+      fetch_read_q  <= 1'b0;
       fetch_write_q <= 1'b0;
     end else begin
       if ((drop && (fetch_set == newest)) || (fetch_write_q && fetch_write_last_q)) begin
@@ -243,11 +243,11 @@ module cfi_das_linegen
   end
 
   always_ff @(posedge clk_i) begin
-    fetch_read_set_q <= fetch_set;
-    fetch_read_line_q <= LineIdxW'(fetch_count_q);
-    fetch_read_last_q <= (fetch_count_q == desc_q[fetch_set].lines - 1'b1);
-    fetch_read_page_q <= fetch_page;
-    fetch_write_set_q <= fetch_read_set_q;
+    fetch_read_set_q   <= fetch_set;
+    fetch_read_line_q  <= LineIdxW'(fetch_count_q);
+    fetch_read_last_q  <= (fetch_count_q == desc_q[fetch_set].lines - 1'b1);
+    fetch_read_page_q  <= fetch_page;
+    fetch_write_set_q  <= fetch_read_set_q;
     fetch_write_line_q <= fetch_read_line_q;
     fetch_write_last_q <= fetch_read_last_q;
     fetch_write_data_q <= table_rdata[fetch_read_page_q];
@@ -320,13 +320,13 @@ module cfi_das_linegen
     endcase
   end
 
-  assign line_ack_o = ack_q;
+  assign line_ack_o   = ack_q;
   assign line_rdata_o = access_word;
 
   for (genvar p = 0; p < Pages; p++) begin : gen_page
     always_comb begin
       table_req[p] = apb_read[p] || apb_write[p] || (fetch_go && (fetch_page == 1'(p)));
-      table_we[p] = apb_write[p];
+      table_we[p]  = apb_write[p];
       if (apb_read[p]) begin
         table_addr[p] = line_access_i.entry;
       end else if (apb_write[p]) begin
@@ -389,11 +389,11 @@ module cfi_das_linegen
   end
 
   always_comb begin
-    launch_tag.busy = launch;
-    launch_tag.live = launch && !(drop && (produce_set == newest));
-    launch_tag.set = produce_set;
+    launch_tag.busy  = launch;
+    launch_tag.live  = launch && !(drop && (produce_set == newest));
+    launch_tag.set   = produce_set;
     launch_tag.first = (line_q == '0) && (depth_q == '0);
-    launch_tag.last = line_end && depth_end;
+    launch_tag.last  = line_end && depth_end;
   end
 
   // points in flight; a drop kills the points of its set where they stand
@@ -442,16 +442,16 @@ module cfi_das_linegen
   );
 
   always_ff @(posedge clk_i) begin
-    delay_x_q[0] <= step_x;
-    delay_z_q[0] <= step_z;
-    delay_t_q[0] <= step_t;
-    delay_a_q[0] <= step_a;
+    delay_x_q[0]   <= step_x;
+    delay_z_q[0]   <= step_z;
+    delay_t_q[0]   <= step_t;
+    delay_a_q[0]   <= step_a;
     delay_psi_q[0] <= step_psi;
     for (int s = 1; s < LgRecipLatency; s++) begin
-      delay_x_q[s] <= delay_x_q[s-1];
-      delay_z_q[s] <= delay_z_q[s-1];
-      delay_t_q[s] <= delay_t_q[s-1];
-      delay_a_q[s] <= delay_a_q[s-1];
+      delay_x_q[s]   <= delay_x_q[s-1];
+      delay_z_q[s]   <= delay_z_q[s-1];
+      delay_t_q[s]   <= delay_t_q[s-1];
+      delay_a_q[s]   <= delay_a_q[s-1];
       delay_psi_q[s] <= delay_psi_q[s-1];
     end
   end
@@ -527,7 +527,7 @@ module cfi_das_linegen
       pair_last_q <= 1'b0;
       issue_valid_q <= 1'b0;
     end else begin
-      credits_q <= credits_q + CreditW'(credit_i) - CreditW'(issue_first);
+      credits_q  <= credits_q + CreditW'(credit_i) - CreditW'(issue_first);
       slot_one_q <= issue_first && issue_desc.paired;
       if (issue_first) begin
         pair_last_q <= head_point.tag.last;
@@ -558,8 +558,8 @@ module cfi_das_linegen
       issue_q.recip_shift <= head_point.recip_shift;
     end else if (issue_second) begin
       issue_q.tag.first <= 1'b0;
-      issue_q.tag.last <= pair_last_q;
-      issue_q.tag.slot <= 1'b1;
+      issue_q.tag.last  <= pair_last_q;
+      issue_q.tag.slot  <= 1'b1;
     end
   end
 
@@ -587,9 +587,9 @@ module cfi_das_linegen
   `CFI_ASSERT(LgQueueLatency, QueueDepth >= LgPointLatency + 2)
   `CFI_ASSERT(LgLineRequestGap, line_req_i |=> !line_req_i)
   `CFI_ASSERT(LgFetchInTable, fetch_go |-> 32'(fetch_entry) < LineEntries)
-  `CFI_ASSERT(LgRecipRange, point_in.tag.live |-> point_in.recip > RecipW'(1 << 19)
-              && point_in.recip <= RecipW'(1 << 20) && point_in.recip_shift >= 5'd12
-              && point_in.recip_shift <= 5'd26)
+  `CFI_ASSERT(
+      LgRecipRange,
+      point_in.tag.live |-> point_in.recip > RecipW'(1 << 19) && point_in.recip <= RecipW'(1 << 20) && point_in.recip_shift >= 5'd12 && point_in.recip_shift <= 5'd26)
   `CFI_ASSERT(LgStateDisjoint, !(launch && fetch_write_q && (produce_set == fetch_write_set_q)))
   `CFI_ASSERT_KNOWN(LgIssueValidKnown, issue_o.tag.valid)
   `CFI_ASSERT(LgIssueKnown, issue_o.tag.valid |-> !$isunknown(issue_o))
