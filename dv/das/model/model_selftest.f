@@ -1,0 +1,3 @@
++incdir+dv/das/model
+dv/das/model/cfi_das_model_pkg.sv
+dv/das/model/tb_das_model_selftest.sv
