@@ -59,10 +59,12 @@ synth-cfi:
 	cat $(SYNTH_OUT)/units.rpt
 	grep -c '^Endpoint' $(SYNTH_OUT)/timing.rpt || true
 
-# the eigenvector clutter filter with its units kept, on 4 threads, timed as one netlist; fails on a missed clock
+# the eigenvector clutter filter with its units kept, on 4 threads by default, timed as one netlist; fails on a
+# missed clock
 ECF_SYNTH_OUT := build/synth_ecf
+ECF_SYNTH_THREADS ?= 4
 synth-ecf:
-	$(SYNTH_ECF_RUN) $(ECF_SYNTH_OUT) 4 || { tail -20 $(ECF_SYNTH_OUT)/synth.log; exit 1; }
+	$(SYNTH_ECF_RUN) $(ECF_SYNTH_OUT) $(ECF_SYNTH_THREADS) || { tail -20 $(ECF_SYNTH_OUT)/synth.log; exit 1; }
 	cat $(ECF_SYNTH_OUT)/summary.rpt $(ECF_SYNTH_OUT)/results.rpt $(ECF_SYNTH_OUT)/memories.rpt
 	grep -E '^(unit|Endpoint)' $(ECF_SYNTH_OUT)/units.rpt
 	slack=$$(awk '$$1 == "worst" {print $$3; exit}' $(ECF_SYNTH_OUT)/timing.rpt); \
