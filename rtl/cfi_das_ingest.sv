@@ -256,9 +256,9 @@ module cfi_das_ingest
   assign firing_start_o = start;
   assign firing_start_page_o = start_cfg.page;
   assign firing_complete_o = complete;
-  assign firing_drop_o = drop_open || (start && line_bad);
-  assign firing_drop_page_o = (start && line_bad) ? start_cfg.page : page_q;
-  assign firing_cut_o = cut && line_bad;
+  assign firing_drop_o = enable_drop || (start && line_bad);
+  assign firing_drop_page_o = enable_drop ? page_q : start_cfg.page;
+  assign firing_cut_o = cut;
   assign firing_cut_page_o = page_q;
   assign stray_beat_o = stray;
 
