@@ -119,6 +119,8 @@ module cfi_das_lane
 
   cfi_das_lane_apod u_apod (
       .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .valid_i      (issue_i.tag.valid),
       .page_i       (issue_i.tag.page),
       .element_s_i  (element.s),
       .center_i     (issue_i.a),
@@ -145,7 +147,7 @@ module cfi_das_lane
     write_data_q   <= write_i.data[Member];
   end
 
-  // buffer ports, a write takes the port from the read of the other half
+  // buffer ports, the write wins the address mux
   for (genvar half = 0; half < Halves; half++) begin : gen_half
     for (genvar parity = 0; parity < 2; parity++) begin : gen_parity
       logic ram_read;
@@ -202,6 +204,8 @@ module cfi_das_lane
 
   cfi_das_lane_rotate u_rotate (
       .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .valid_i (keep_q[DataStage]),
       .tau_i   (tau_q[DataStage]),
       .rho_i   (rho_q[DataStage]),
       .psi_i   (psi_q[DataStage]),

@@ -6,6 +6,8 @@ module cfi_das_lane_apod
     localparam int unsigned Latency = 7
 ) (
     input  logic                                                          clk_i,
+    input  logic                                                          rst_ni,
+    input  logic                                                          valid_i,
     input  logic                                                          page_i,
     input  logic signed [     CoordW-1:0]                                 element_s_i,
     input  logic signed [     CoordW-1:0]                                 center_i,
@@ -38,6 +40,10 @@ module cfi_das_lane_apod
   logic page_q[1:4];
   logic aperture_q[4:Latency];
   logic [WindowW-1:0] base_q[5:6];
+  logic [WindowW-1:0] upper_q[5:6];
+  logic [Latency:1] valid_q;
+  logic [WindowW-1:0] segment_low_q;
+  logic [WindowW-1:0] segment_high_q;
   logic signed [SlopeW-1:0] slope_q;
   logic [FracW-1:0] frac_q;
   logic signed [SlopeProdW-FracW-1:0] correction_q;
@@ -92,6 +98,7 @@ module cfi_das_lane_apod
 
   always_ff @(posedge clk_i) begin
     base_q[5] <= lower;
+    upper_q[5] <= upper;
     slope_q <= $signed({1'b0, upper}) - $signed({1'b0, lower});
     frac_q <= normalized_q[FracW-1:0];
     aperture_q[5] <= aperture_q[4];
@@ -103,6 +110,7 @@ module cfi_das_lane_apod
   always_ff @(posedge clk_i) begin
     correction_q <= (SlopeProdW - FracW)'(slope_prod >>> FracW);
     base_q[6] <= base_q[5];
+    upper_q[6] <= upper_q[5];
     aperture_q[6] <= aperture_q[5];
   end
 
@@ -112,7 +120,25 @@ module cfi_das_lane_apod
     aperture_q[Latency] <= aperture_q[6];
   end
 
+  // valid bits for the checks only
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[Latency-1:1], valid_i};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    segment_low_q  <= base_q[6];
+    segment_high_q <= upper_q[6];
+  end
+
   assign weight_o   = weight_q;
   assign aperture_o = aperture_q[Latency];
+
+  `CFI_ASSERT(
+      ApodWeightInSegment,
+      valid_q[Latency] && aperture_q[Latency] |-> (weight_q >= segment_low_q || weight_q >= segment_high_q) && (weight_q <= segment_low_q || weight_q <= segment_high_q))
 
 endmodule

@@ -33,7 +33,7 @@ module cfi_das_lane_delay
   localparam int unsigned RecordW = TauW - TauFrac;
   localparam int unsigned WordIdxW = BufferAddrW - 1;
 
-  // stages: 1 magnitudes, 2 partial products, 3 squares, 4 sum, then the root, tau and the read
+  // stage numbers of the sum of squares and the root
   localparam int unsigned SquareStage = 4;
   localparam int unsigned SqrtLatency = (SumSquareW + 5) / 4;
   localparam int unsigned RootStage = SquareStage + SqrtLatency;

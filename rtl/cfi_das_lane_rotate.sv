@@ -2,8 +2,12 @@
 
 module cfi_das_lane_rotate
   import cfi_das_pkg::*;
-(
+#(
+    localparam int unsigned Latency = 4 + CordicIters / 2
+) (
     input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  logic                      valid_i,
     input  logic signed [   TauW-1:0] tau_i,
     input  logic        [   RhoW-1:0] rho_i,
     input  logic        [ PhaseW-1:0] psi_i,
@@ -192,7 +196,23 @@ module cfi_das_lane_rotate
     low_high[TauSplit+RhoHighW-1:LowHighW]
   };
 
+  // valid bits for the checks only
+  logic [Latency:1] valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[Latency-1:1], valid_i};
+    end
+  end
+
   assign re_o = vector[CordicStages].x;
   assign im_o = vector[CordicStages].y;
+
+  `CFI_ASSERT(RotateStagesMatch, Latency == 4 + CordicStages)
+  `CFI_ASSERT(RotateAngleResidual,
+              valid_q[Latency] |-> (vector[CordicStages].z <= $signed(CordicAngle[CordicIters-1])
+              ) && (vector[CordicStages].z >= -$signed(CordicAngle[CordicIters-1])))
 
 endmodule

@@ -1,6 +1,5 @@
 `include "cfi_assert.svh"
 
-// returns floor(sqrt(4 * square_i)), whose lowest bit is the increment that rounds the root to nearest
 module cfi_das_lane_sqrt
   import cfi_das_pkg::*;
 #(
@@ -91,6 +90,7 @@ module cfi_das_lane_sqrt
     end
   end
 
+  // the result is floor(sqrt(4 * square_i)), and its lowest bit rounds the root of square_i to nearest
   assign root_o = root[Stages];
 
 endmodule

@@ -260,7 +260,8 @@ by ``LaneLatency`` itself, so ``out_o`` carries no valid bit.
 Reset
 -----
 
-The valid bits of the delay, the lane's write register valid, the read request and its keep flags, and the
+The valid bits of the delay, the valid bits that the rotation and the apodization keep for their assertions,
+the lane's write register valid, the read request and its keep flags, and the
 output register are reset. Every other register is qualified by one of these and has no reset. In reset the
 RAMs see no request. The RAM contents are not cleared, and the zero select keeps a word that no firing wrote
 away from the output.
@@ -278,11 +279,15 @@ Assertions
    * - ``WriteAvoidsReadHalf``
      - no write reaches the half of a valid issue at the RAM ports in the same cycle, masked and out-of-record
        issues included
+   * - ``RotateAngleResidual``
+     - the angle left after the 18th iteration is within ±A_17 (20), for every channel that read
+   * - ``ApodWeightInSegment``
+     - the weight lies between W[i] and W[i + 1] of its segment, for every valid issue inside the aperture
    * - ``TauKnown``
      - τ of a valid issue is never unknown
    * - ``OutKnown``
      - ``out_o`` is never unknown after reset
-   * - ``LaneLatencyMatch``, ``DelayStagesMatch``
+   * - ``LaneLatencyMatch``, ``DelayStagesMatch``, ``RotateStagesMatch``
      - the package constants agree with the stages the RTL builds
    * - ``SramReqKnown``, ``SramAddrKnown`` (in ``cfi_sram_1p``)
      - the request is always known, and the address of a request is known
