@@ -653,7 +653,7 @@ class cfi_das_model;
     return history.size() > 0 ? history[0] : result;
   endfunction
 
-  // checks a completed read, accepting the late fields at any latency up to LagMax
+  // checks a completed read, accepting STATUS[5:2], IRQ_STATUS and the counters at any latency up to LagMax
   function bit read_ok(logic [ApbAddrW-1:0] addr, logic [31:0] seen, bit seen_err, output string why);
     logic [31:0] exact;
     bit err;
@@ -670,22 +670,16 @@ class cfi_das_model;
       return 0;
     end
     case (kind)
-      MapControl: begin
-        if (seen[31:2] !== '0 || seen[CtrlEnableBit] !== exact[CtrlEnableBit]) begin
-          why = $sformatf("read CONTROL: expected %08h, seen %08h", exact, seen);
-          return 0;
-        end
-        found = 0;
-        for (int d = 0; d <= LagMax; d++) if (snapshot(d).pending == seen[CtrlCommitBit]) found = 1;
-        if (!found) why = $sformatf("read CONTROL: COMMIT %0d matches no recent state", seen[CtrlCommitBit]);
-        return found;
-      end
       MapStatus: begin
         if (seen[31:6] !== '0) begin
           why = $sformatf("read STATUS: reserved bits set, %08h", seen);
           return 0;
         end
-        for (int b = 0; b < 6; b++) begin
+        if (seen[1:0] !== exact[1:0]) begin
+          why = $sformatf("read STATUS: expected bits 1:0 = %0d, seen %0d", exact[1:0], seen[1:0]);
+          return 0;
+        end
+        for (int b = 2; b < 6; b++) begin
           found = 0;
           for (int d = 0; d <= LagMax; d++) if (snapshot(d).status[b] === seen[b]) found = 1;
           if (!found) begin

@@ -378,6 +378,15 @@ class cfi_das_model_selftest;
     check("discarded beats are not stray", model.counter(2), 3);
     check("nothing expected", model.outputs_pending(), 0);
 
+    // a firing start that cuts a firing short and is itself dropped for its first line drops both
+    send(model, 0, 5);
+    send(model, 0, 1, 9'd511);
+    check("both drops on one edge", model.firings_dropped, 4);
+    send(model, 1, 63);
+    tick(model, LagMax + 1);
+    check("both drops counted", model.counter(1), 4);
+    check("still no stray beats", model.counter(2), 3);
+
     // ENABLE cleared mid-firing drops it one edge after the write; the page is held through the edge after that
     send(model, 0, 5);
     check("open", longint'(model.receiving), 1);
@@ -393,7 +402,7 @@ class cfi_das_model_selftest;
     tick(model);
     check("page free two edges after the drop", longint'(model.write(16'(RegWindowBase + 4), 'h10000, 4'hF)), 0);
     tick(model);
-    check("drops counted", model.counter(1), 3);
+    check("drops counted", model.counter(1), 5);
 
     // reset keeps the pages and clears the rest
     model.reset();
