@@ -79,7 +79,10 @@ module cfi_das_top
   cfi_das_write_t write;
   cfi_das_issue_t issue;
   cfi_das_issue_t issue_stage_q;
+  logic issue_stage_valid_q;
   cfi_das_issue_t [FanoutCopies-1:0] issue_copy_q;
+  logic [FanoutCopies-1:0] issue_copy_valid_q;
+  cfi_das_issue_t [FanoutCopies-1:0] issue_copy;
   cfi_das_lane_out_t [Lanes-1:0] lane_out;
   logic sum_valid;
   cfi_das_sample_t sum_sample;
@@ -111,8 +114,6 @@ module cfi_das_top
       .firing_complete_i   (firing_complete),
       .firing_drop_i       (firing_drop),
       .firing_drop_page_i  (firing_drop_page),
-      .firing_cut_i        (firing_cut),
-      .firing_cut_page_i   (firing_cut_page),
       .stray_beat_i        (stray_beat),
       .firing_done_i       (firing_done),
       .firing_done_page_i  (firing_done_page),
@@ -175,56 +176,25 @@ module cfi_das_top
   // issue fan-out, one copy for every eight lanes
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      issue_stage_q.tag.valid <= 1'b0;
-      for (int copy = 0; copy < FanoutCopies; copy++) begin
-        issue_copy_q[copy].tag.valid <= 1'b0;
-      end
+      issue_stage_valid_q <= 1'b0;
+      issue_copy_valid_q  <= '0;
     end else begin
-      issue_stage_q.tag.valid <= issue.tag.valid;
-      for (int copy = 0; copy < FanoutCopies; copy++) begin
-        issue_copy_q[copy].tag.valid <= issue_stage_q.tag.valid;
-      end
+      issue_stage_valid_q <= issue.tag.valid;
+      issue_copy_valid_q  <= {FanoutCopies{issue_stage_valid_q}};
     end
   end
 
   always_ff @(posedge clk_i) begin
-    issue_stage_q.tag.first <= issue.tag.first;
-    issue_stage_q.tag.last <= issue.tag.last;
-    issue_stage_q.tag.group <= issue.tag.group;
-    issue_stage_q.tag.slot <= issue.tag.slot;
-    issue_stage_q.tag.paired <= issue.tag.paired;
-    issue_stage_q.tag.page <= issue.tag.page;
-    issue_stage_q.tag.shift <= issue.tag.shift;
-    issue_stage_q.half <= issue.half;
-    issue_stage_q.samples <= issue.samples;
-    issue_stage_q.mask <= issue.mask;
-    issue_stage_q.rho <= issue.rho;
-    issue_stage_q.x <= issue.x;
-    issue_stage_q.z <= issue.z;
-    issue_stage_q.t <= issue.t;
-    issue_stage_q.psi <= issue.psi;
-    issue_stage_q.a <= issue.a;
-    issue_stage_q.recip <= issue.recip;
-    issue_stage_q.recip_shift <= issue.recip_shift;
+    issue_stage_q <= issue;
     for (int copy = 0; copy < FanoutCopies; copy++) begin
-      issue_copy_q[copy].tag.first <= issue_stage_q.tag.first;
-      issue_copy_q[copy].tag.last <= issue_stage_q.tag.last;
-      issue_copy_q[copy].tag.group <= issue_stage_q.tag.group;
-      issue_copy_q[copy].tag.slot <= issue_stage_q.tag.slot;
-      issue_copy_q[copy].tag.paired <= issue_stage_q.tag.paired;
-      issue_copy_q[copy].tag.page <= issue_stage_q.tag.page;
-      issue_copy_q[copy].tag.shift <= issue_stage_q.tag.shift;
-      issue_copy_q[copy].half <= issue_stage_q.half;
-      issue_copy_q[copy].samples <= issue_stage_q.samples;
-      issue_copy_q[copy].mask <= issue_stage_q.mask;
-      issue_copy_q[copy].rho <= issue_stage_q.rho;
-      issue_copy_q[copy].x <= issue_stage_q.x;
-      issue_copy_q[copy].z <= issue_stage_q.z;
-      issue_copy_q[copy].t <= issue_stage_q.t;
-      issue_copy_q[copy].psi <= issue_stage_q.psi;
-      issue_copy_q[copy].a <= issue_stage_q.a;
-      issue_copy_q[copy].recip <= issue_stage_q.recip;
-      issue_copy_q[copy].recip_shift <= issue_stage_q.recip_shift;
+      issue_copy_q[copy] <= issue_stage_q;
+    end
+  end
+
+  always_comb begin
+    for (int copy = 0; copy < FanoutCopies; copy++) begin
+      issue_copy[copy] = issue_copy_q[copy];
+      issue_copy[copy].tag.valid = issue_copy_valid_q[copy];
     end
   end
 
@@ -242,7 +212,7 @@ module cfi_das_top
     ) u_lane (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
-        .issue_i    (issue_copy_q[lane/LanesPerCopy]),
+        .issue_i    (issue_copy[lane/LanesPerCopy]),
         .write_i    (write),
         .positions_i(lane_positions),
         .window_i   (window),
@@ -253,7 +223,7 @@ module cfi_das_top
   cfi_das_sum u_sum (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
-      .tag_i   (issue_copy_q[0].tag),
+      .tag_i   (issue_copy[0].tag),
       .lane_i  (lane_out),
       .valid_o (sum_valid),
       .sample_o(sum_sample)
