@@ -74,6 +74,7 @@ def weight_to_2_8(sc, a, gm, lead, window):
 
 
 VARIANTS = [
+    ("chapter's formats", None, None),
     ("root truncated to 2^-10 sample", "nearest_root", root_to_2_10),
     ("phase kept to 2^-12 cycle", "phase", phase_to_2_12),
     ("weight kept to 2^-8", "apodization", weight_to_2_8),
@@ -81,8 +82,9 @@ VARIANTS = [
 
 
 def run_variant(attribute, replacement, specs):
-    original = getattr(dm, attribute)
-    setattr(dm, attribute, replacement)
+    original = getattr(dm, attribute) if attribute else None
+    if attribute:
+        setattr(dm, attribute, replacement)
     worst = -np.inf
     try:
         rng = np.random.default_rng(SEED)
@@ -90,7 +92,8 @@ def run_variant(attribute, replacement, specs):
             case = dc.build(spec, rng)
             worst = max(worst, dm.error_db(case["exact"], case["double"]))
     finally:
-        setattr(dm, attribute, original)
+        if attribute:
+            setattr(dm, attribute, original)
     return worst
 
 
