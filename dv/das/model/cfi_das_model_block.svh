@@ -25,7 +25,7 @@ class cfi_das_model_firing;
 
 endclass
 
-// exact state after one cycle of the fields that the ports show late
+// exact state after one edge of the fields that the ports show late
 typedef struct {
   longint cycle;
   logic [5:0] status;
@@ -33,7 +33,7 @@ typedef struct {
   logic [IrqW-1:0] irq_enable;
 } cfi_das_model_snapshot_t;
 
-// The block at the transaction level. On every clock cycle the testbench reports, in this order, an accepted
+// The block at the transaction level. On every clock edge the testbench reports, in this order, an accepted
 // input beat, a completed APB access, a taken output beat, and then calls end_edge().
 class cfi_das_model;
 
@@ -60,7 +60,7 @@ class cfi_das_model;
   cfi_das_model_lag counters[NumCounters];
   cfi_das_model_lag irq_bits[IrqW];
 
-  // state before the events of the current cycle, for decisions taken in an access phase
+  // state before the events of the current edge, for decisions taken in an access phase
   bit edge_enable;
   bit edge_pending;
   cfi_das_cfg_t edge_active;
@@ -86,6 +86,7 @@ class cfi_das_model;
   int commits_applied;
   int commits_refused;
   int pages_refused;
+  int undefined_firings;
 
   // a firing being received or discarded at the input, and its beats so far
   bit receiving;
@@ -109,10 +110,11 @@ class cfi_das_model;
     commits_applied = 0;
     commits_refused = 0;
     pages_refused = 0;
+    undefined_firings = 0;
     reset();
   endfunction
 
-  // rst_ni low on this cycle; the pages keep their contents
+  // rst_ni low on this edge; the pages keep their contents
   function void reset();
     shadow = CfgReset;
     active = CfgReset;
@@ -155,7 +157,7 @@ class cfi_das_model;
     return 1;
   endfunction
 
-  // cycle start
+  // edge start
 
   function void begin_edge();
     if (begun) return;
@@ -165,7 +167,7 @@ class cfi_das_model;
     edge_active = active;
     edge_shadow = shadow;
 
-    // a write clearing ENABLE drops the open firing one cycle later
+    // a write clearing ENABLE drops the open firing one edge later
     if (cycle == enable_drop_edge) begin
       if (current != null) begin
         drop(current, "enable cleared");
@@ -177,7 +179,7 @@ class cfi_das_model;
       position = 0;
     end
 
-    // pending request, except on the cycle after a shadow write
+    // pending request, except on the edge after a shadow write
     if (decidable()) begin
       if (!legal(shadow)) begin
         pending = 0;
@@ -214,7 +216,23 @@ class cfi_das_model;
     note($sformatf("firing %0d dropped (%s)", firing.id, why));
   endfunction
 
+  // page words that a firing reads but that were never written make its output undefined
+  function bit page_defined(cfi_das_model_firing firing);
+    cfi_das_model_page page;
+    page = pages[firing.cfg.page];
+    for (int c = 0; c < int'(firing.cfg.channels); c++)
+    if (firing.cfg.mask[c] && $isunknown({page.x[c], page.z[c], page.s[c]})) return 0;
+    foreach (page.window[i]) if ($isunknown(page.window[i])) return 0;
+    for (int e = firing.first_line; e < firing.first_line + int'(firing.cfg.lines); e++)
+    for (int f = 0; f < LineFields; f++) if ($isunknown(page.line[e][f])) return 0;
+    return 1;
+  endfunction
+
   function void complete(cfi_das_model_firing firing);
+    if (!page_defined(firing)) begin
+      undefined_firings++;
+      $display("das model: firing %0d reads page %0d words that were never written", firing.id, firing.cfg.page);
+    end
     firing.state = DasFiringComplete;
     firing.outputs_left = int'(firing.cfg.lines) * int'(firing.cfg.depth);
     firings_complete++;
@@ -228,7 +246,7 @@ class cfi_das_model;
     counters[CountStray].event_at(cycle);
   endfunction
 
-  // input beat accepted on this cycle
+  // input beat accepted on this edge
   function void beat(logic [127:0] tdata, logic [TuserInW-1:0] tuser);
     cfi_das_model_firing firing;
     begin_edge();
@@ -294,7 +312,7 @@ class cfi_das_model;
     stray();
   endfunction
 
-  // output beat taken on this cycle; returns 1 when it is the expected one
+  // output beat taken on this edge; returns 1 when it is the expected one
   function bit take(logic [31:0] tdata, logic [TuserOutW-1:0] tuser, logic tlast, output string why);
     cfi_das_model_out_t head;
     bit ok;
@@ -343,7 +361,7 @@ class cfi_das_model;
 
   // pages
 
-  // a page named by the state before this cycle, or held by a firing on this cycle
+  // a page named by the state before this edge, or held by a firing on this edge
   function bit page_in_use(int page);
     if (edge_enable && int'(edge_active.page) == page) return 1;
     if (edge_enable && edge_pending && int'(edge_shadow.page) == page) return 1;
@@ -354,7 +372,7 @@ class cfi_das_model;
     return 0;
   endfunction
 
-  // the same rule as a write on the next cycle would see it
+  // the same rule as a write on the next edge would see it
   function bit page_in_use_next(int page);
     if (enable && int'(active.page) == page) return 1;
     if (enable && pending && int'(shadow.page) == page) return 1;
@@ -500,7 +518,7 @@ class cfi_das_model;
     return expected.size();
   endfunction
 
-  // APB write completed on this cycle; returns the expected PSLVERR
+  // APB write completed on this edge; returns the expected PSLVERR
   function bit write(logic [ApbAddrW-1:0] addr, logic [31:0] data, logic [3:0] strb);
     int page;
     int index;
@@ -601,7 +619,7 @@ class cfi_das_model;
     end
   endfunction
 
-  // APB read completed on this cycle: exact data of the state before the cycle, and the expected PSLVERR
+  // APB read completed on this edge: exact data of the state before the edge, and the expected PSLVERR
   function bit read(logic [ApbAddrW-1:0] addr, output logic [31:0] data);
     int page;
     int index;
@@ -638,7 +656,7 @@ class cfi_das_model;
     return 0;
   endfunction
 
-  // the exact state after cycle (this cycle - 1 - delay)
+  // the exact state after edge cycle - 1 - delay
   function cfi_das_model_snapshot_t snapshot(int delay);
     cfi_das_model_snapshot_t result;
     longint wanted;
@@ -711,27 +729,30 @@ class cfi_das_model;
         return 1;
       end
       default: begin
-        if (seen !== exact) begin
-          why = $sformatf("read %04h: expected %08h, seen %08h", addr, exact, seen);
-          return 0;
+        // page words never written since power-up are undefined and match anything
+        for (int b = 0; b < 32; b++) begin
+          if (!$isunknown(exact[b]) && seen[b] !== exact[b]) begin
+            why = $sformatf("read %04h: expected %08h, seen %08h", addr, exact, seen);
+            return 0;
+          end
         end
         return 1;
       end
     endcase
   endfunction
 
-  // interrupt outputs sampled after this cycle
+  // interrupt outputs as seen in the cycle after an edge, checked after that edge's end_edge()
   function bit irq_ok(bit done, bit error);
     bit done_ok;
     bit error_ok;
     logic [IrqW-1:0] bits;
     logic [IrqW-1:0] enables[2];
     enables[0] = irq_enable;
-    enables[1] = snapshot(0).irq_enable;
+    enables[1] = snapshot(1).irq_enable;
     done_ok = 0;
     error_ok = 0;
     for (int d = 0; d <= LagMax + 1; d++) begin
-      for (int b = 0; b < IrqW; b++) bits[b] = irq_bits[b].value(d, cycle + 1) != 0;
+      for (int b = 0; b < IrqW; b++) bits[b] = irq_bits[b].value(d, cycle) != 0;
       foreach (enables[e]) begin
         if (|(bits & enables[e] & IrqDoneMask) == done) done_ok = 1;
         if (|(bits & enables[e] & IrqErrorMask) == error) error_ok = 1;
@@ -740,12 +761,12 @@ class cfi_das_model;
     return done_ok && error_ok;
   endfunction
 
-  // cycle end
+  // edge end
   function void end_edge();
     cfi_das_model_snapshot_t entry;
     begin_edge();
 
-    // dropped firings release their page after the cycle that follows the drop
+    // dropped firings release their page after the edge that follows the drop
     for (int i = holds.size() - 1; i >= 0; i--)
     if (holds[i].state == DasFiringDropped && holds[i].drop_edge + 1 <= cycle) holds.delete(i);
 

@@ -1,7 +1,7 @@
 // latency of counters and status bits at the ports, at most this many edges
 localparam int LagMax = 8;
 
-// Events that the block may count up to LagMax edges late, and clears that take effect on their own cycle.
+// Events that the block may count up to LagMax edges late, and clears that take effect on their own edge.
 // value(d, r) is what a read on edge r sees if every event lands d edges late.
 class cfi_das_model_lag;
 

@@ -306,6 +306,22 @@ class cfi_das_model_selftest;
     check("stopped raised", read_exact(model, RegIrqStatus) & 3, 3);
     check("page refusals", model.pages_refused, 3);
 
+    // interrupt lines follow IRQ_STATUS and IRQ_ENABLE
+    write_ok(model, "irq enable", RegIrqEnable, 1);
+    tick(model, LagMax + 2);
+    check_true("done line high", model.irq_ok(1, 0));
+    check_true("done line low is refused", !model.irq_ok(0, 0));
+    check_true("error line high is refused", !model.irq_ok(1, 1));
+    write_ok(model, "irq enable off", RegIrqEnable, 0);
+    tick(model, LagMax + 2);
+    check_true("done line low", model.irq_ok(0, 0));
+
+    // a page word never written reads as anything
+    check_true("unwritten page word", model.read_ok(16'(RegPositionBase + 'h400), 32'h1234, 0, why));
+    tick(model);
+    check_true("written page word", !model.read_ok(16'(RegPositionBase + 8), 32'h1234, 0, why));
+    tick(model);
+
     // status and counters are accepted within the latency window only
     model.beat('0, 11'd0);
     tick(model);
