@@ -221,10 +221,10 @@ class cfi_das_model;
     cfi_das_model_page page;
     page = pages[firing.cfg.page];
     for (int c = 0; c < int'(firing.cfg.channels); c++)
-    if (firing.cfg.mask[c] && $isunknown({page.x[c], page.z[c], page.s[c]})) return 0;
-    foreach (page.window[i]) if ($isunknown(page.window[i])) return 0;
+    for (int j = 0; j < 3; j++) if (firing.cfg.mask[c] && page.position_written[c][j] != 4'hF) return 0;
+    foreach (page.window[i]) if (page.window_written[i][2:0] != 3'h7) return 0;
     for (int e = firing.first_line; e < firing.first_line + int'(firing.cfg.lines); e++)
-    for (int f = 0; f < LineFields; f++) if ($isunknown(page.line[e][f])) return 0;
+    for (int f = 0; f < LineFields; f++) if (page.line_written[e][f] != 4'hF) return 0;
     return 1;
   endfunction
 
@@ -593,14 +593,17 @@ class cfi_das_model;
           1: pages[page].z[index] = value[CoordW-1:0];
           default: pages[page].s[index] = value[CoordW-1:0];
         endcase
+        pages[page].position_written[index][field] |= strb;
       end
       MapWindow: begin
         value = merge(32'(pages[page].window[index]), data, strb);
         pages[page].window[index] = value[WindowW-1:0];
+        pages[page].window_written[index] |= strb;
       end
       default: begin
         value = merge(pages[page].line[index][field], data, strb);
         pages[page].line[index][field] = value & line_mask(field);
+        pages[page].line_written[index][field] |= strb;
       end
     endcase
     return 0;
@@ -671,6 +674,15 @@ class cfi_das_model;
     return history.size() > 0 ? history[0] : result;
   endfunction
 
+  function bit [3:0] written_bytes(map_e kind, int page, int index, int field);
+    case (kind)
+      MapPosition: return pages[page].position_written[index][field];
+      MapWindow: return pages[page].window_written[index];
+      MapLine: return pages[line_page].line_written[index][field];
+      default: return 4'hF;
+    endcase
+  endfunction
+
   // checks a completed read, accepting STATUS[5:2], IRQ_STATUS and the counters at any latency up to LagMax
   function bit read_ok(logic [ApbAddrW-1:0] addr, logic [31:0] seen, bit seen_err, output string why);
     logic [31:0] exact;
@@ -680,6 +692,7 @@ class cfi_das_model;
     int field;
     map_e kind;
     bit found;
+    bit [3:0] written;
     err = read(addr, exact);
     kind = decode(addr, page, index, field);
     why = "";
@@ -729,9 +742,10 @@ class cfi_das_model;
         return 1;
       end
       default: begin
-        // page words never written since power-up are undefined and match anything
+        // page bytes never written since power-up are undefined and match anything
+        written = written_bytes(kind, page, index, field);
         for (int b = 0; b < 32; b++) begin
-          if (!$isunknown(exact[b]) && seen[b] !== exact[b]) begin
+          if (written[b/8] && seen[b] !== exact[b]) begin
             why = $sformatf("read %04h: expected %08h, seen %08h", addr, exact, seen);
             return 0;
           end

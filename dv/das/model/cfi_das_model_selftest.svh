@@ -426,6 +426,7 @@ class cfi_das_model_selftest;
     check("reset clears counters", model.counter(1), 0);
     check("reset keeps pages", read_exact(model, 16'(RegWindowBase + 4)), 'h10000);
     check("reset restores channels", read_exact(model, RegChannels), 64);
+    check("every firing read written page words", model.undefined_firings, 0);
   endfunction
 
   static function bit take_all_one(cfi_das_model model);

@@ -53,6 +53,11 @@ class cfi_das_model_page;
   logic [WindowW-1:0] window[WindowEntries];
   logic [31:0] line[LineEntries][LineFields];
 
+  // bytes written through the register windows since power-up
+  bit [3:0] position_written[ChannelsMax][3];
+  bit [3:0] window_written[WindowEntries];
+  bit [3:0] line_written[LineEntries][LineFields];
+
   function new();
     foreach (x[c]) begin
       x[c] = 'x;
@@ -61,6 +66,9 @@ class cfi_das_model_page;
     end
     foreach (window[i]) window[i] = 'x;
     foreach (line[e, f]) line[e][f] = 'x;
+    foreach (position_written[c, j]) position_written[c][j] = '0;
+    foreach (window_written[i]) window_written[i] = '0;
+    foreach (line_written[e, f]) line_written[e][f] = '0;
   endfunction
 
   function void copy_from(cfi_das_model_page other);
@@ -69,6 +77,9 @@ class cfi_das_model_page;
     s = other.s;
     window = other.window;
     line = other.line;
+    position_written = other.position_written;
+    window_written = other.window_written;
+    line_written = other.line_written;
   endfunction
 
 endclass
