@@ -41,6 +41,8 @@ class cfi_das_tb_env;
   int gap_run;
   int stall_run;
   longint counts[4];
+  int drop_counts[3];
+  int commits_applied;
 
   // every firing sent, for the cover points
   int geometry_kind;
@@ -100,6 +102,8 @@ class cfi_das_tb_env;
     gap_run = 0;
     stall_run = 0;
     foreach (counts[i]) counts[i] = 0;
+    drop_counts = '{model.drops_cut_short, model.drops_first_line, model.drops_enable};
+    commits_applied = model.commits_applied;
   endfunction
 
   // edges between samples taken within a firing
@@ -166,6 +170,13 @@ class cfi_das_tb_env;
         endcase
       counts[i] = now;
     end
+    if (model.drops_cut_short > drop_counts[0]) coverage.sample_event(EventCutShort);
+    if (model.drops_first_line > drop_counts[1]) coverage.sample_event(EventFirstLine);
+    if (model.drops_enable > drop_counts[2]) coverage.sample_event(EventEnableDrop);
+    drop_counts = '{model.drops_cut_short, model.drops_first_line, model.drops_enable};
+    if (model.commits_applied > commits_applied)
+      coverage.sample_event(model.enable ? EventCommitFiring : EventCommitIdle);
+    commits_applied = model.commits_applied;
   endfunction
 
   // the events of one edge go to the model in its order: input beat, write, read, output beat
@@ -318,11 +329,18 @@ class cfi_das_tb_env;
       refused += slverr;
     end
     write_reg(RegLinePage, 32'(index));
-    foreach (entries[n])
+    foreach (entries[n]) begin
+      if ($test$plusargs("show_pages")) begin
+        string text;
+        text = "";
+        for (int f = 0; f < LineFields; f++) text = {text, $sformatf(" %08h", page.words[entries[n]*16+f])};
+        $display("page %0d line %0d:%s", index, entries[n], text);
+      end
       for (int f = 0; f < LineFields; f++) begin
         write(line_addr(entries[n], f), page.words[entries[n]*16+f], 4'hF, slverr);
         refused += slverr;
       end
+    end
   endtask
 
   // the whole page a set uses, with an error on any refusal
@@ -395,9 +413,9 @@ class cfi_das_tb_env;
 
   function void summary();
     coverage.report();
-    $display("summary: %0d beats in, %0d samples out (%0d matched) in %0d firings, %0d saturated, %0d reads and %0d writes checked, %0d interrupt pin checks, %0d cycles",
-             driver.accepted, scoreboard.beats_seen, scoreboard.beats_matched, scoreboard.firings_seen,
-             scoreboard.saturated_seen, reads_checked, writes_checked, pin_checks, cycle);
+    $display("summary: %0d beats in, %0d samples out (%0d matched, %0d nonzero) in %0d firings, %0d saturated, %0d reads and %0d writes checked, %0d interrupt pin checks, %0d cycles",
+             driver.accepted, scoreboard.beats_seen, scoreboard.beats_matched, scoreboard.nonzero_seen,
+             scoreboard.firings_seen, scoreboard.saturated_seen, reads_checked, writes_checked, pin_checks, cycle);
     $display("summary: input ready checked on %0d edges within firings and %0d edges of no-stall runs",
              ready_check.within_edges, ready_check.whole_run_edges);
   endfunction

@@ -12,6 +12,7 @@ class cfi_das_tb_scoreboard;
   int firings_seen;
   int mismatches;
   longint saturated_seen;
+  longint nonzero_seen;
 
   // samples and markers of every firing out
   int lengths[$];
@@ -74,6 +75,7 @@ class cfi_das_tb_scoreboard;
                          firing_total, tuser, tlast));
     if (position == 0) groups.push_back(tuser[TuserGroupBit]);
     if (saturated) saturated_seen++;
+    if (tdata != '0) nonzero_seen++;
     if (coverage != null) coverage.sample_out(tdata, saturated);
     if (keep) begin
       kept.push_back(tdata);

@@ -35,7 +35,7 @@ class cfi_das_tb_fixed;
     scaled = samples * 268435456.0;
     if (scaled > 2147483647.0) scaled = 2147483647.0;
     if (scaled < -2147483648.0) scaled = -2147483648.0;
-    value = scaled >= 0.0 ? longint'(scaled + 0.5) : -longint'(-scaled + 0.5);
+    value = longint'($floor(scaled + 0.5));
     return value[31:0];
   endfunction
 
@@ -44,7 +44,7 @@ class cfi_das_tb_fixed;
     real fraction;
     longint scaled;
     fraction = value - $floor(value);
-    scaled = longint'(fraction * 4294967296.0);
+    scaled = longint'($floor(fraction * 4294967296.0));
     return scaled[31:0];
   endfunction
 
@@ -66,11 +66,11 @@ endclass
 class cfi_das_tb_view;
 
   static function bit receiving(cfi_das_model model);
-    return model.current != null || model.discarding;
+    return model.receiving;
   endfunction
 
   static function int position(cfi_das_model model);
-    return model.current != null ? model.current.beats : 0;
+    return model.position;
   endfunction
 
 endclass

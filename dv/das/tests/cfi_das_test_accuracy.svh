@@ -38,6 +38,7 @@ class cfi_das_test_accuracy extends cfi_das_test_base;
       end
       case (word)
         "das_case": void'($fscanf(fd, "%d", version));
+        "generated": void'($fgets(word, fd));
         "name": void'($fscanf(fd, "%s", name));
         "config": begin
           int channels, samples, lines, depth, shift, page_index;

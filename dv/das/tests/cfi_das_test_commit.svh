@@ -55,7 +55,6 @@ class cfi_das_test_commit extends cfi_das_test_base;
         // the next set is written while the last one's firings are in flight
         env.program_cfg(sets[i]);
         env.commit();
-        env.coverage.sample_event(EventCommitFiring);
       end
       send_firings(sets[i], 2, firsts[i]);
       started += 2;
@@ -139,7 +138,6 @@ class cfi_das_test_commit extends cfi_das_test_base;
         string what;
         env.program_cfg(illegal(base, kind, what));
         env.set_control(!enabled, 1'b1, slverr);
-        env.coverage.sample_event(EventCommitRefused);
         if (slverr !== 1'b1) error($sformatf("refused: commit of %s completed without PSLVERR", what));
         env.read(RegControl, data);
         if (data[CtrlEnableBit] !== 1'(enabled) || data[CtrlCommitBit] !== 1'b0)

@@ -17,7 +17,6 @@ class cfi_das_test_disable extends cfi_das_test_base;
     wait_position(beats / 2);
     env.disable_block();
     env.driver.flush();
-    env.coverage.sample_event(EventEnableDrop);
     expect_status(StatusBusyBit, 1, "disable mid-firing with output held");
     expect_irq(IrqStopped, 0, "disable mid-firing with output held");
     env.sink.hold = 0;

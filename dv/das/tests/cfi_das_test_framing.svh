@@ -25,7 +25,6 @@ class cfi_das_test_framing extends cfi_das_test_base;
   // cut short after keep beats, then dropped by the next start
   task cut_short(int keep);
     env.send_firing(cfg, 0, DataRandom, 1'b1, keep);
-    env.coverage.sample_event(EventCutShort);
     dropped_expected++;
   endtask
 
@@ -36,9 +35,8 @@ class cfi_das_test_framing extends cfi_das_test_base;
 
   // a first line with L + M past the table, all W beats discarded, or only keep of them
   task past_table(int keep = -1);
-    env.send_firing(cfg, LineEntries - int'(cfg.lines) + 1 + $urandom_range(0, int'(cfg.lines) - 1), DataRandom,
+    env.send_firing(cfg, LineEntries - int'(cfg.lines) + 1 + $urandom_range(0, int'(cfg.lines) - 2), DataRandom,
                     1'b0, keep);
-    env.coverage.sample_event(EventFirstLine);
     dropped_expected++;
   endtask
 
@@ -48,8 +46,12 @@ class cfi_das_test_framing extends cfi_das_test_base;
     if (!$value$plusargs("case=%s", name)) name = "all";
     cfg = cfi_das_tb_cfg::fixed(arg("channels", 8), arg("samples", 64), arg("lines", 2), arg("depth", 16));
     beats = cfi_das_tb_cfg::beats(cfg);
+    if (cfg.lines < 2) error("framing: a first line past the table needs M of 2 or more");
     env.sink.ready_percent = arg("ready", 100);
     load(cfg);
+
+    // the entries at the end of the table, for L + M = 512
+    load(cfg, GeometryLinear, LineEntries - int'(cfg.lines));
     env.write_reg(RegIrqEnable, 32'h3F);
     env.program_cfg(cfg);
     env.commit();

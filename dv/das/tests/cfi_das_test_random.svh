@@ -70,12 +70,10 @@ class cfi_das_test_random extends cfi_das_test_base;
         choice = $urandom_range(0, 99);
         if (choice < faults / 3) begin
           env.send_firing(cfg, first, DataRandom, 1'b1, $urandom_range(1, cfi_das_tb_cfg::beats(cfg) - 1));
-          env.coverage.sample_event(EventCutShort);
           dropped_firings++;
-        end else if (choice < 2 * faults / 3) begin
-          env.send_firing(cfg, LineEntries - int'(cfg.lines) + $urandom_range(1, int'(cfg.lines)), DataRandom,
+        end else if (choice < 2 * faults / 3 && cfg.lines > 1) begin
+          env.send_firing(cfg, LineEntries - int'(cfg.lines) + $urandom_range(1, int'(cfg.lines) - 1), DataRandom,
                           1'b0);
-          env.coverage.sample_event(EventFirstLine);
           dropped_firings++;
         end else begin
           env.send_firing(cfg, first, cfi_das_tb_data_e'($urandom_range(DataRandom, DataImpulse)),
