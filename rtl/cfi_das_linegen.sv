@@ -570,6 +570,11 @@ module cfi_das_linegen
 
   assign read_release_o = issue_valid_q && issue_q.tag.last;
 
+  // gm is 2^19 for every hn above 2^46 / (2^19 + 1)
+  logic recip_in_range;
+  assign recip_in_range = (point_in.recip >= RecipW'(1 << 19)) && (point_in.recip <= RecipW'(1 << 20))
+                          && (point_in.recip_shift >= 5'd12) && (point_in.recip_shift <= 5'd26);
+
   // handover and queues
   `CFI_ASSERT(LgIssueReadable, issue_first |-> readable_now[head_point.tag.set])
   `CFI_ASSERT(LgIssueOldest, issue_first |-> head_point.tag.set == head_q && count_q != '0)
@@ -587,9 +592,7 @@ module cfi_das_linegen
   `CFI_ASSERT(LgQueueLatency, QueueDepth >= LgPointLatency + 2)
   `CFI_ASSERT(LgLineRequestGap, line_req_i |=> !line_req_i)
   `CFI_ASSERT(LgFetchInTable, fetch_go |-> 32'(fetch_entry) < LineEntries)
-  `CFI_ASSERT(
-      LgRecipRange,
-      point_in.tag.live |-> point_in.recip > RecipW'(1 << 19) && point_in.recip <= RecipW'(1 << 20) && point_in.recip_shift >= 5'd12 && point_in.recip_shift <= 5'd26)
+  `CFI_ASSERT(LgRecipRange, point_in.tag.live |-> recip_in_range)
   `CFI_ASSERT(LgStateDisjoint, !(launch && fetch_write_q && (produce_set == fetch_write_set_q)))
   `CFI_ASSERT_KNOWN(LgIssueValidKnown, issue_o.tag.valid)
   `CFI_ASSERT(LgIssueKnown, issue_o.tag.valid |-> !$isunknown(issue_o))
