@@ -242,4 +242,4 @@ from the ingest names a set that is not readable, that a descriptor is pushed on
 never exceed OutQueueDepth and a credit never returns to a full count, that the queue and the launches in
 flight never exceed 16, that window requests are at least two cycles apart, that a fetch stays inside the
 table, that the fetch and the producer never use the same set of the line-state RAM at once, that every live
-point's reciprocal lies in (2^19, 2^20] with n in 12 to 26, and that an issue is never unknown.
+point's reciprocal lies in [2^19, 2^20] with n in 12 to 26, and that an issue is never unknown.
