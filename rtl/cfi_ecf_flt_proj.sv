@@ -84,7 +84,7 @@ module cfi_ecf_flt_proj
   // once for each vector to keep its fanout down.
   always_ff @(posedge clk_i) begin
     for (int j = 0; j < Vectors; j++) begin
-      row_q[BasisWordW*j+:BasisWordW] <= (j < int'(rank_i)) ? row_i[BasisWordW*j+:BasisWordW] : '0;
+      row_q[BasisWordW*j+:BasisWordW] <= (RankW'(j) < rank_i) ? row_i[BasisWordW*j+:BasisWordW] : '0;
       x_q[j] <= x_i;
     end
   end

@@ -59,7 +59,7 @@ module cfi_ecf_flt_sub
   // vectors at or above the rank are cleared, because their words may hold any value
   always_ff @(posedge clk_i) begin
     for (int j = 0; j < Vectors; j++) begin
-      row_q[BasisWordW*j+:BasisWordW] <= (j < int'(rank_i)) ? row_i[BasisWordW*j+:BasisWordW] : '0;
+      row_q[BasisWordW*j+:BasisWordW] <= (RankW'(j) < rank_i) ? row_i[BasisWordW*j+:BasisWordW] : '0;
     end
     x_q[0] <= x_i;
     for (int stage = 1; stage <= XDelay; stage++) begin

@@ -324,9 +324,7 @@ module cfi_ecf_jacobi
         end
         trace_q <= trace_i;
         cfg_q <= cfg_i;
-        zero_count_o <= VectorsW'($countones(
-            zero_i & ~start_active & ~(~VectorsMax'(0) << start_vectors)
-        ));
+        zero_count_o <= count_ones(zero_i & ~start_active & ~(~VectorsMax'(0) << start_vectors));
         angle_round_q <= '0;
         angle_pair_q <= '0;
         diag_ready_q <= '1;
@@ -405,6 +403,16 @@ module cfi_ecf_jacobi
       end
     end
   end
+
+  // a count in four states, so that an unknown flag is not read as 0
+  function automatic logic [VectorsW-1:0] count_ones(logic [VectorsMax-1:0] flags);
+    logic [VectorsW-1:0] count;
+    count = '0;
+    for (int j = 0; j < VectorsMax; j++) begin
+      count = count + VectorsW'(flags[j]);
+    end
+    return count;
+  endfunction
 
   // the orientation and the entry within the block do not decide the hit
   /* verilator lint_off UNUSEDSIGNAL */
