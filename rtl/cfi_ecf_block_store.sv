@@ -60,14 +60,22 @@ module cfi_ecf_block_store
       .m_data_o (in_beat)
   );
 
-  // port phase, writes on even cycles and reads on odd ones
-  logic read_phase_q;
+  // Port phase, writes on even cycles and reads on odd ones. The phase is kept in copies, one for the
+  // control and one for each bank's address select and write enable, because a single register cannot
+  // drive the sixteen macros and the selects within the cycle. The keep stops synthesis from joining them.
+  (* keep *) logic read_phase_q;
+  (* keep *) logic [1:0] bank_read_phase_q;
+  (* keep *) logic [1:0] bank_write_phase_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_phase_q <= 1'b0;
+      bank_read_phase_q <= '0;
+      bank_write_phase_q <= '1;
     end else begin
       read_phase_q <= !read_phase_q;
+      bank_read_phase_q <= {2{!read_phase_q}};
+      bank_write_phase_q <= {2{read_phase_q}};
     end
   end
 
@@ -257,13 +265,8 @@ module cfi_ecf_block_store
       bank_read[0] = read_one;
       bank_read[1] = read_two;
     end
-    if (read_phase_q) begin
-      bank_addr[0] = read_even_word;
-      bank_addr[1] = read_addr[AddrW-1:1];
-    end else begin
-      bank_addr[0] = write_even_word;
-      bank_addr[1] = write_addr[AddrW-1:1];
-    end
+    bank_addr[0] = bank_read_phase_q[0] ? read_even_word : write_even_word;
+    bank_addr[1] = bank_read_phase_q[1] ? read_addr[AddrW-1:1] : write_addr[AddrW-1:1];
   end
 
   for (genvar bank = 0; bank < 2; bank++) begin : gen_bank
@@ -274,7 +277,7 @@ module cfi_ecf_block_store
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
         .req_i  (bank_write[bank] || bank_read[bank]),
-        .we_i   (!read_phase_q),
+        .we_i   (bank_write_phase_q[bank]),
         .addr_i (bank_addr[bank]),
         .wdata_i(bank_wdata[bank]),
         .rdata_o(bank_rdata[bank])
@@ -377,6 +380,8 @@ module cfi_ecf_block_store
   `CFI_ASSERT(ReleasedWritten, (release_ptr_q - read_ptr_q) <= (write_ptr_q - read_ptr_q))
   `CFI_ASSERT(ReadReleased, 32'(read_count) <= 32'(released))
   `CFI_ASSERT(PortPhase, (read_count != 2'd0) |-> (write_count == 2'd0))
+  `CFI_ASSERT(PhaseCopies,
+              (bank_read_phase_q == {2{read_phase_q}}) && (bank_write_phase_q == {2{!read_phase_q}}))
 
   // queues
   `CFI_ASSERT(EndQueueRoom, block_push |-> !end_full)
