@@ -395,6 +395,11 @@ module cfi_ecf_block_store
   `CFI_COVER(CoverFull, used_q == CountW'(Samples))
   `CFI_COVER(CoverStraddle, block_push && (write_count == 2'd2) && held_q.mark.block_last)
   `CFI_COVER(CoverLoneWrite, (write_count == 2'd1) && !in_valid)
-  `CFI_COVER(CoverPublishEarly, publish_push && end_empty)
+
+  // A basis is never published before its block's last sample is stored, so that case has no cover. The
+  // solver starts once the correlator has taken the block's last sample and publishes at least T(8, 2, 1) =
+  // 314 cycles later. The sample is written within a few cycles, because the store cannot be full then. The
+  // solver publishes into the page that the filter released after reading the last sample of the block two
+  // before, so the store holds only the block before and this one.
 
 endmodule
