@@ -87,7 +87,7 @@ package cfi_ecf_pkg;
   // id register, block code and release
   localparam logic [15:0] BlockCode = 16'hECF0;
   localparam logic [7:0] VersionMajor = 8'd1;
-  localparam logic [7:0] VersionMinor = 8'd0;
+  localparam logic [7:0] VersionMinor = 8'd1;
   localparam int unsigned IdCodeLsb = 16;
   localparam int unsigned IdMajorLsb = 8;
   localparam int unsigned IdMinorLsb = 0;

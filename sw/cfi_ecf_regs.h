@@ -55,8 +55,8 @@
 #define CFI_ECF_ID_MINOR_MASK           0x000000FFu
 #define CFI_ECF_ID_CODE                 0xECF0u
 #define CFI_ECF_ID_MAJOR                1u
-#define CFI_ECF_ID_MINOR                0u
-#define CFI_ECF_ID_RESET                0xECF00100u
+#define CFI_ECF_ID_MINOR                1u
+#define CFI_ECF_ID_RESET                0xECF00101u
 
 /* CONTROL */
 #define CFI_ECF_CONTROL_ENABLE_SHIFT    0u

@@ -235,7 +235,7 @@ change nothing.
    * - 0x000
      - ID
      - RO
-     - [31:16] block code (0xECF0), [15:8] major version (1), [7:0] minor version (0)
+     - [31:16] block code (0xECF0), [15:8] major version (1), [7:0] minor version (1)
    * - 0x004
      - CONTROL
      - RW

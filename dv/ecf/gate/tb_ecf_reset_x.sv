@@ -23,7 +23,7 @@ module tb_ecf_reset_x;
   localparam logic [AddrW-1:0] StrayBeatsAddr = 'h088;
   localparam logic [AddrW-1:0] UnmappedAddr = 'h050;
   reg_reset_t reset_values[] = '{
-      '{'h000, 32'hECF0_0100, "ID"},
+      '{'h000, 32'hECF0_0101, "ID"},
       '{'h004, 32'h0000_0000, "CONTROL"},
       '{'h008, 32'h0000_0000, "STATUS"},
       '{'h00C, 32'h0000_0000, "IRQ_STATUS"},

@@ -405,7 +405,7 @@ class cfi_ecf_model_selftest;
     model = new(4);
     now = 0;
     tick();
-    expect_read("id", RegId, 32'hECF0_0100);
+    expect_read("id", RegId, 32'hECF0_0101);
     expect_read("subspace reset value", RegSubspace, 32'h0404);
     expect_read("rank reset value", RegRank, 32'h0200_0002);
     expect_read("tau reset value", RegTau, 32'h0100);

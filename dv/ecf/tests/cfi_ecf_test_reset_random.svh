@@ -36,7 +36,7 @@ class cfi_ecf_test_reset_random extends cfi_ecf_test_random;
   static function bit reset_value(int offset, output logic [31:0] value);
     value = '0;
     case (offset)
-      12'h000: value = 32'hECF0_0100;
+      12'h000: value = 32'hECF0_0101;
       12'h020: value = 32'd16;
       12'h024: value = 32'd512;
       12'h028: value = 32'h0000_0404;
