@@ -226,7 +226,7 @@ so 2^12 ≤ H < 2^27 because h_min is at least 2^12. With n the position of the 
 the normalized half-width and its reciprocal mantissa are
 
    Hn = H · 2^(26 - n)                 (2^26 ≤ Hn < 2^27)
-   Gm = floor(2^46 / Hn)               (2^19 < Gm ≤ 2^20)
+   Gm = floor(2^46 / Hn)               (2^19 ≤ Gm ≤ 2^20)
 
 Gm and n are formed once per focal point. Gm is the exact quotient rounded down.
 
