@@ -171,6 +171,7 @@ module tb_das_lane;
   real worst_bench_tau_error = 0.0;
   longint outputs_checked;
   longint nonzero_checked;
+  longint idle_outputs_checked;
 
   // fixed-point helpers
   function automatic longint coord(real samples);
@@ -857,6 +858,15 @@ module tb_das_lane;
         end
       end
 
+      // a cycle without a valid issue due leaves zero, as the reset does
+      if (expectations.size() == 0 || expectations[0].due_edge != edge_count) begin
+        for (int k = 0; k < LanesTested; k++) begin
+          if (lane_out[k] !== '0)
+            fail($sformatf("lane %0d: output %h in a cycle with no valid issue", LaneUnderTest[k], lane_out[k]));
+        end
+        idle_outputs_checked++;
+      end
+
       while (expectations.size() > 0 && expectations[0].due_edge <= edge_count) begin
         expectation_t expectation;
         expectation = expectations.pop_front();
@@ -918,8 +928,15 @@ module tb_das_lane;
       end else begin
         write <= '0;
       end
+    end else if (reset_edges > 1) begin
+      for (int k = 0; k < LanesTested; k++)
+        if (lane_out[k] !== '0) fail($sformatf("lane %0d: output %h in reset", LaneUnderTest[k], lane_out[k]));
     end
   end
+
+  int reset_edges;
+
+  always @(posedge clk_i) reset_edges <= rst_ni ? 0 : reset_edges + 1;
 
   // double-precision distance of lane k's element from the focal point
   function automatic real root_exact(int k, cfi_das_issue_t value);
@@ -1029,6 +1046,46 @@ module tb_das_lane;
     drain();
   endtask
 
+  // Reset with issues in flight. Their outputs are lost, the buffers keep their records, and the first cycle
+  // after reset carries a write into each half.
+  task automatic reset_in_traffic(int half);
+    drain();
+    queue_batch(half, 80);
+    repeat ($urandom_range(5, LaneLatency + 20)) @(posedge clk_i);
+    rst_ni <= 1'b0;
+    issue_queue.delete();
+    write_queue.delete();
+    flights.delete();
+    expectations.delete();
+    write_flights.delete();
+    for (int k = 0; k < LanesTested; k++) begin
+      tau_expected[k].delete();
+      tau_double_expected[k].delete();
+    end
+    repeat ($urandom_range(2, 6)) @(posedge clk_i);
+    for (int n = 0; n < 4; n++) first_write(n % 2 ? 1 - half : half, n / 2);
+    rst_ni <= 1'b1;
+    category["resets in traffic"]++;
+    drain();
+    queue_batch(half, 150);
+    queue_batch(1 - half, 150);
+    drain();
+  endtask
+
+  // one sample of both tested lanes' slot 0, at the head of the write queue
+  function automatic void first_write(int half, int index);
+    cfi_das_write_t entry;
+    entry = '0;
+    entry.valid = 1'b1;
+    entry.half = half[0];
+    entry.index = SampleIdxW'(index);
+    for (int j = 0; j < BeatChannels; j++) entry.data[j] = $urandom();
+    for (int k = 0; k < LanesTested; k++) begin
+      entry.quad = QuadIdxW'(LaneUnderTest[k] / BeatChannels);
+      write_queue.push_back(entry);
+    end
+  endfunction
+
   initial begin
     int batches;
     if (!$value$plusargs("batches=%d", batches)) batches = 12;
@@ -1069,14 +1126,17 @@ module tb_das_lane;
     queue_batch(0, 400);
     drain();
 
+    reset_in_traffic(0);
+    reset_in_traffic(1);
+
     reader_handover(0);
     reader_handover(1);
     writer_handover(0);
     writer_handover(1);
     drain();
 
-    $display("outputs checked: %0d (%0d nonzero), read positions checked: %0d", outputs_checked, nonzero_checked,
-             tau_checked);
+    $display("outputs checked: %0d (%0d nonzero), read positions checked: %0d, idle cycles checked: %0d",
+             outputs_checked, nonzero_checked, tau_checked, idle_outputs_checked);
     foreach (category[name]) $display("  %s %0d", name, category[name]);
     $display("worst read-position error: %.3e samples against the double-precision delay (bound %.3e)",
              worst_tau_error, TauBound);
@@ -1090,7 +1150,8 @@ module tb_das_lane;
       needed = '{"masked", "aperture", "before_record", "past_record", "inside", "first_sample", "last_sample",
                  "one_past_last", "just_before_first", "u_below_one", "u_at_one", "point unwritten",
                  "point phased", "point convex", "point flat", "point flat_steered", "point far_off",
-                 "point corner", "point random", "reader_handover inside", "writer_handover inside"};
+                 "point corner", "point random", "reader_handover inside", "writer_handover inside",
+                 "resets in traffic"};
       foreach (needed[i])
         if (!category.exists(needed[i])) fail($sformatf("no case of kind %s was checked", needed[i]));
     end
