@@ -33,7 +33,6 @@ module cfi_ecf_sv_lane
 
   typedef struct packed {
     logic signed [PartHiW-1:0] hi;
-    logic signed [PartLoW-1:0] mid;
     logic signed [PartLoW-1:0] lo;
   } part_t;
 
@@ -72,14 +71,13 @@ module cfi_ecf_sv_lane
 
   function automatic part_t partial(logic signed [OpAW-1:0] a, logic signed [OpBW-1:0] b);
     part_t p;
-    p.lo  = a * $signed({1'b0, b[BSliceW-1:0]});
-    p.mid = a * $signed({1'b0, b[2*BSliceW-1:BSliceW]});
-    p.hi  = a * $signed(b[OpBW-1:2*BSliceW]);
+    p.lo = a * $signed({1'b0, b[BLoW-1:0]});
+    p.hi = a * $signed(b[OpBW-1:BLoW]);
     return p;
   endfunction
 
   function automatic logic signed [RealProdW-1:0] join_parts(part_t p);
-    return (RealProdW'(p.hi) <<< (2 * BSliceW)) + (RealProdW'(p.mid) <<< BSliceW) + RealProdW'(p.lo);
+    return (RealProdW'(p.hi) <<< BLoW) + RealProdW'(p.lo);
   endfunction
 
   function automatic logic signed [RoundW-1:0] saturate(logic signed [RoundW-1:0] x,
@@ -198,7 +196,7 @@ module cfi_ecf_sv_lane
   logic signed [ProdW-1:0] re_d;
   logic signed [ProdW-1:0] im_d;
 
-  // the slices and the two real products meet in one carry-save sum
+  // the parts and the two real products meet in one carry-save sum of four terms
   always_comb begin
     if (conj_a_q || conj_b_q) begin
       re_d = ProdW'(join_parts(rr_q)) + ProdW'(join_parts(ii_q));

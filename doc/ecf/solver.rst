@@ -513,11 +513,11 @@ and a published row is read from one lane.
    * - 1
      - Normalization of Cn, operand selection in the lanes
    * - 2
-     - Twelve partial products per lane, the 31-bit A operand times three 11-bit slices of the 33-bit
-       B operand
+     - Eight partial products per lane, the 31-bit A operand times the low 22 bits (unsigned) and the high
+       11 bits (signed) of the 33-bit B operand
    * - 3
-     - Complex product, the slices of both real products summed in one carry-save tree, with either operand
-       conjugated
+     - Complex product, the two parts of both real products summed in one carry-save tree of four terms,
+       with either operand conjugated
    * - 4
      - Accumulation, or the first level of the sum over the lanes
    * - 5
