@@ -143,13 +143,17 @@ module cfi_ecf_sv_lane
     end
   end
 
-  // decodes of stages 2 and 3 are registered in the lane a cycle early, so that no solver flop drives the
-  // selects and enables of every lane
+  // Decodes of stages 2 and 3 are registered in the lane a cycle early, so that no solver flop drives the
+  // selects and enables of every lane. The selects are held once for the real and once for the imaginary
+  // part, each half driving one half of the datapath, and the keep stops synthesis from joining the copies.
+  localparam int unsigned Re = 0;
+  localparam int unsigned Im = 1;
+
   logic part_load_q;
-  logic cn_use_q;
+  (* keep *) logic [1:0] cn_use_q;
   logic prod_load_q;
-  logic conj_a_q;
-  logic conj_b_q;
+  (* keep *) logic [1:0] conj_a_q;
+  (* keep *) logic [1:0] conj_b_q;
   logic lower;
 
   // lanes below the diagonal read the conjugate of the stored entry, and the lane index is a port so that
@@ -159,16 +163,16 @@ module cfi_ecf_sv_lane
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       part_load_q <= 1'b0;
-      cn_use_q <= 1'b0;
+      cn_use_q <= '0;
       prod_load_q <= 1'b0;
-      conj_a_q <= 1'b0;
-      conj_b_q <= 1'b0;
+      conj_a_q <= '0;
+      conj_b_q <= '0;
     end else begin
       part_load_q <= op1_i.kind != OpNone;
-      cn_use_q <= op1_i.kind == OpProd;
+      cn_use_q <= {2{op1_i.kind == OpProd}};
       prod_load_q <= op2_i.kind != OpNone;
-      conj_a_q <= ((op2_i.kind == OpProd) && lower) || (op2_i.kind == OpHDot);
-      conj_b_q <= (op2_i.kind == OpDot) || (op2_i.kind == OpNorm);
+      conj_a_q <= {2{((op2_i.kind == OpProd) && lower) || (op2_i.kind == OpHDot)}};
+      conj_b_q <= {2{(op2_i.kind == OpDot) || (op2_i.kind == OpNorm)}};
     end
   end
 
@@ -177,8 +181,10 @@ module cfi_ecf_sv_lane
 
   always_comb begin
     a_use = a_q;
-    if (cn_use_q) begin
+    if (cn_use_q[Re]) begin
       a_use.re = OpAW'(cn_i.re);
+    end
+    if (cn_use_q[Im]) begin
       a_use.im = OpAW'(cn_i.im);
     end
   end
@@ -198,14 +204,14 @@ module cfi_ecf_sv_lane
 
   // the parts and the two real products meet in one carry-save sum of four terms
   always_comb begin
-    if (conj_a_q || conj_b_q) begin
+    if (conj_a_q[Re] || conj_b_q[Re]) begin
       re_d = ProdW'(join_parts(rr_q)) + ProdW'(join_parts(ii_q));
     end else begin
       re_d = ProdW'(join_parts(rr_q)) - ProdW'(join_parts(ii_q));
     end
-    if (conj_b_q) begin
+    if (conj_b_q[Im]) begin
       im_d = ProdW'(join_parts(ir_q)) - ProdW'(join_parts(ri_q));
-    end else if (conj_a_q) begin
+    end else if (conj_a_q[Im]) begin
       im_d = ProdW'(join_parts(ri_q)) - ProdW'(join_parts(ir_q));
     end else begin
       im_d = ProdW'(join_parts(ri_q)) + ProdW'(join_parts(ir_q));
@@ -221,35 +227,34 @@ module cfi_ecf_sv_lane
 
   assign prod_o = prod_q;
 
-  // accumulate, a subtraction starts from the working column, with the stage 4 decodes registered here
+  // accumulate, a subtraction starts from the working column, with the stage 4 decodes registered here and
+  // held once for each part as above
   logic accumulate_q;
-  logic subtract_q;
-  logic acc_first_q;
+  (* keep *) logic [1:0] subtract_q;
+  (* keep *) logic [1:0] acc_first_q;
   cfi_ecf_sv_acc_t acc_base;
   cfi_ecf_sv_acc_t acc_add;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       accumulate_q <= 1'b0;
-      subtract_q   <= 1'b0;
-      acc_first_q  <= 1'b0;
+      subtract_q   <= '0;
+      acc_first_q  <= '0;
     end else begin
       accumulate_q <= (op3_i.kind == OpProd) || (op3_i.kind == OpSub) || (op3_i.kind == OpScale) ||
           (op3_i.kind == OpRot);
-      subtract_q <= op3_i.kind == OpSub;
-      acc_first_q <= op3_i.first;
+      subtract_q <= {2{op3_i.kind == OpSub}};
+      acc_first_q <= {2{op3_i.first}};
     end
   end
 
   always_comb begin
     acc_base = acc_q;
-    if (acc_first_q) begin
-      if (subtract_q) begin
-        acc_base.re = AccW'(work_re_q) <<< CoefShift;
-        acc_base.im = AccW'(work_im_q) <<< CoefShift;
-      end else begin
-        acc_base = '0;
-      end
+    if (acc_first_q[Re]) begin
+      acc_base.re = subtract_q[Re] ? AccW'(work_re_q) <<< CoefShift : '0;
+    end
+    if (acc_first_q[Im]) begin
+      acc_base.im = subtract_q[Im] ? AccW'(work_im_q) <<< CoefShift : '0;
     end
     acc_add.re = AccW'(prod_q.re);
     acc_add.im = AccW'(prod_q.im);
@@ -257,13 +262,8 @@ module cfi_ecf_sv_lane
 
   always_ff @(posedge clk_i) begin
     if (accumulate_q) begin
-      if (subtract_q) begin
-        acc_q.re <= acc_base.re - acc_add.re;
-        acc_q.im <= acc_base.im - acc_add.im;
-      end else begin
-        acc_q.re <= acc_base.re + acc_add.re;
-        acc_q.im <= acc_base.im + acc_add.im;
-      end
+      acc_q.re <= subtract_q[Re] ? acc_base.re - acc_add.re : acc_base.re + acc_add.re;
+      acc_q.im <= subtract_q[Im] ? acc_base.im - acc_add.im : acc_base.im + acc_add.im;
     end
   end
 
@@ -351,6 +351,9 @@ module cfi_ecf_sv_lane
   assign v_row_o   = v_q;
   assign w_row_o   = w_q;
 
+  `CFI_ASSERT(LaneSelectCopies,
+              (cn_use_q[Re] == cn_use_q[Im]) && (conj_a_q[Re] == conj_a_q[Im]) && (conj_b_q[Re] == conj_b_q[Im])
+              && (subtract_q[Re] == subtract_q[Im]) && (acc_first_q[Re] == acc_first_q[Im]))
   `CFI_ASSERT(LaneWorkWriteAlone, work_load_i |-> !(post_write && (op7_i.kind == OpSub)))
   `CFI_ASSERT(LaneVectorWriteAlone,
               (v_clear_i || row_write_i) |-> !(post_write && (op7_i.kind == OpScale)))
