@@ -28,6 +28,8 @@ module cfi_das_ctrl
     input  logic                                                                firing_complete_i,
     input  logic                                                                firing_drop_i,
     input  logic                                                                firing_drop_page_i,
+    input  logic                                                                firing_cut_i,
+    input  logic                                                                firing_cut_page_i,
     input  logic                                                                stray_beat_i,
     input  logic                                                                firing_done_i,
     input  logic                                                                firing_done_page_i,
@@ -64,6 +66,7 @@ module cfi_das_ctrl
   } cfi_das_counter_e;
 
   localparam int unsigned NumCounters = 4;
+  localparam int unsigned AmountW = 2;
 
   function automatic logic [ApbDataW-1:0] strobe_merge(
       logic [ApbDataW-1:0] old_value, logic [ApbDataW-1:0] new_value, logic [StrbW-1:0] strb);
@@ -199,7 +202,7 @@ module cfi_das_ctrl
   logic [IrqW-1:0] irq_set;
   logic [IrqW-1:0] irq_clear;
   logic [CounterW-1:0] counter_q[NumCounters];
-  logic [NumCounters-1:0] counter_event;
+  logic [AmountW-1:0] counter_amount[NumCounters];
   logic [NumCounters-1:0] counter_clear;
   logic [PageHoldW-1:0] hold_count_q[Pages];
   logic [Pages-1:0] named;
@@ -356,17 +359,23 @@ module cfi_das_ctrl
     end
   end
 
-  // page use, a drop lets go of its page one edge late
+  // page use, a dropped or cut firing lets go of its page one edge late
   logic drop_q;
   logic drop_page_q;
+  logic cut_q;
+  logic cut_page_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       drop_q <= 1'b0;
       drop_page_q <= 1'b0;
+      cut_q <= 1'b0;
+      cut_page_q <= 1'b0;
     end else begin
       drop_q <= firing_drop_i;
       drop_page_q <= firing_drop_page_i;
+      cut_q <= firing_cut_i;
+      cut_page_q <= firing_cut_page_i;
     end
   end
 
@@ -374,15 +383,18 @@ module cfi_das_ctrl
     logic hold;
     logic done;
     logic drop;
+    logic cut;
     logic [PageHoldW-1:0] count_d;
 
     assign hold = firing_start_i && (firing_start_page_i == 1'(p));
     assign done = firing_done_i && (firing_done_page_i == 1'(p));
     assign drop = drop_q && (drop_page_q == 1'(p));
+    assign cut = cut_q && (cut_page_q == 1'(p));
     assign named[p] = enable_q && ((active_q.page == 1'(p))
                                    || (pending_q && (shadow_q.page == 1'(p))));
     assign page_in_use[p] = (hold_count_q[p] != '0) || named[p];
-    assign count_d = hold_count_q[p] + PageHoldW'(hold) - PageHoldW'(done) - PageHoldW'(drop);
+    assign count_d = hold_count_q[p] + PageHoldW'(hold) - PageHoldW'(done) - PageHoldW'(drop)
+                     - PageHoldW'(cut);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -393,14 +405,15 @@ module cfi_das_ctrl
     end
 
     `CFI_ASSERT(HoldCountNoOverflow, hold |-> hold_count_q[p] != '1)
-    `CFI_ASSERT(HoldCountNoUnderflow, 32'(done) + 32'(drop) <= 32'(hold_count_q[p]) + 32'(hold))
+    `CFI_ASSERT(HoldCountNoUnderflow,
+                32'(done) + 32'(drop) + 32'(cut) <= 32'(hold_count_q[p]) + 32'(hold))
 
 `ifdef FORMAL
     FormalHoldNoOverflow :
     assert property (@(posedge clk_i) disable iff (!rst_ni) (!hold || (hold_count_q[p] != '1)));
     FormalHoldNoUnderflow :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     (32'(done) + 32'(drop) <= 32'(hold_count_q[p]) + 32'(hold)));
+                     (32'(done) + 32'(drop) + 32'(cut) <= 32'(hold_count_q[p]) + 32'(hold)));
 `endif
   end
 
@@ -462,7 +475,7 @@ module cfi_das_ctrl
     irq_set = '0;
     irq_set[IrqDone] = firing_done_i;
     irq_set[IrqStopped] = stopped;
-    irq_set[IrqDropped] = firing_drop_i;
+    irq_set[IrqDropped] = firing_drop_i || firing_cut_i;
     irq_set[IrqSaturated] = saturated_i;
     irq_set[IrqConfig] = refuse || commit_refused;
     irq_set[IrqPage] = page_refused;
@@ -500,10 +513,10 @@ module cfi_das_ctrl
   assign irq_error_o = irq_error_q;
 
   // counters, a clearing write takes effect before the event of the same cycle
-  assign counter_event[CountDone] = firing_done_i;
-  assign counter_event[CountDropped] = firing_drop_i;
-  assign counter_event[CountStray] = stray_beat_i;
-  assign counter_event[CountSaturated] = saturated_i;
+  assign counter_amount[CountDone] = AmountW'(firing_done_i);
+  assign counter_amount[CountDropped] = AmountW'(firing_drop_i) + AmountW'(firing_cut_i);
+  assign counter_amount[CountStray] = AmountW'(stray_beat_i);
+  assign counter_amount[CountSaturated] = AmountW'(saturated_i);
 
   assign counter_clear[CountDone] = write && (reg_addr == RegFiringsDone);
   assign counter_clear[CountDropped] = write && (reg_addr == RegFiringsDropped);
@@ -512,10 +525,13 @@ module cfi_das_ctrl
 
   for (genvar c = 0; c < NumCounters; c++) begin : gen_counter
     logic [CounterW-1:0] base;
+    logic [  CounterW:0] sum;
     logic [CounterW-1:0] count_d;
 
+    // two firings can drop on one edge, so the step is up to two and saturates
     assign base = counter_clear[c] ? '0 : counter_q[c];
-    assign count_d = (counter_event[c] && (base != '1)) ? base + 1'b1 : base;
+    assign sum = {1'b0, base} + (CounterW + 1)'(counter_amount[c]);
+    assign count_d = sum[CounterW] ? '1 : sum[CounterW-1:0];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -525,7 +541,7 @@ module cfi_das_ctrl
       end
     end
 
-    `CFI_ASSERT_KNOWN(CounterEventKnown, counter_event[c])
+    `CFI_ASSERT_KNOWN(CounterEventKnown, counter_amount[c])
   end
 
   // apb response
@@ -597,10 +613,13 @@ module cfi_das_ctrl
 
   // unit events
   `CFI_ASSERT_KNOWN(UnitEventsKnown, {firing_open_i, firing_start_i, firing_complete_i,
-                                      firing_drop_i, stray_beat_i, firing_done_i, saturated_i,
-                                      commit_apply_i, line_ack_i})
+                                      firing_drop_i, firing_cut_i, stray_beat_i, firing_done_i,
+                                      saturated_i, commit_apply_i, line_ack_i})
   `CFI_ASSERT(StartPageKnown, firing_start_i |-> !$isunknown(firing_start_page_i))
   `CFI_ASSERT(DropPageKnown, firing_drop_i |-> !$isunknown(firing_drop_page_i))
+  `CFI_ASSERT(CutPageKnown, firing_cut_i |-> !$isunknown(firing_cut_page_i))
+  `CFI_ASSERT(CutOnlyAtStart, firing_cut_i |-> firing_start_i)
+  `CFI_ASSERT(CutWhileOpen, firing_cut_i |-> firing_open_i)
   `CFI_ASSERT(DonePageKnown, firing_done_i |-> !$isunknown(firing_done_page_i))
   `CFI_ASSERT(StartWhileEnabled, firing_start_i |-> enable_q)
   `CFI_ASSERT(StartPageNamed, firing_start_i |-> named[firing_start_page_i])
@@ -629,6 +648,7 @@ module cfi_das_ctrl
   `CFI_COVER(CoverStopCancelled, stop_armed_q && enable_write && pwdata_i[CtrlEnableBit])
   `CFI_COVER(CoverPageHeldTwice, hold_count_q[0] > PageHoldW'(1))
   `CFI_COVER(CoverFirstLineDrop, firing_start_i && firing_drop_i)
+  `CFI_COVER(CoverCutAndDrop, firing_cut_i && firing_drop_i)
 
   // counters and the page rule against the register map, in simulation and in the proof
 `ifndef SYNTHESIS
@@ -661,8 +681,9 @@ module cfi_das_ctrl
     logic port_read;
     logic [CounterW-1:0] value;
     logic past_clear_q;
-    logic past_event_q;
+    logic [AmountW-1:0] past_amount_q;
     logic [CounterW-1:0] past_value_q;
+    logic [CounterW:0] past_sum;
     logic cleared_ok;
     logic counts_ok;
     logic saturates_ok;
@@ -677,22 +698,24 @@ module cfi_das_ctrl
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        past_clear_q <= 1'b0;
-        past_event_q <= 1'b0;
-        past_value_q <= '0;
+        past_clear_q  <= 1'b0;
+        past_amount_q <= '0;
+        past_value_q  <= '0;
       end else begin
-        past_clear_q <= port_clear;
-        past_event_q <= counter_event[c];
-        past_value_q <= value;
+        past_clear_q  <= port_clear;
+        past_amount_q <= counter_amount[c];
+        past_value_q  <= value;
       end
     end
 
-    // a clear meeting an event leaves 1
-    assign cleared_ok = !past_valid_q || !past_clear_q || (value == CounterW'(past_event_q));
-    assign counts_ok = !past_valid_q || past_clear_q || !past_event_q || (past_value_q == '1)
-                       || (value == past_value_q + 1'b1);
-    assign saturates_ok = !past_valid_q || past_clear_q || (past_value_q != '1) || (value == '1);
-    assign holds_ok = !past_valid_q || past_clear_q || past_event_q || (value == past_value_q);
+    // a clear meeting an event leaves the event's count
+    assign past_sum = {1'b0, past_value_q} + (CounterW + 1)'(past_amount_q);
+    assign cleared_ok = !past_valid_q || !past_clear_q || (value == CounterW'(past_amount_q));
+    assign counts_ok = !past_valid_q || past_clear_q || (past_amount_q == '0) || past_sum[CounterW]
+                       || (value == past_sum[CounterW-1:0]);
+    assign saturates_ok = !past_valid_q || past_clear_q || !past_sum[CounterW] || (value == '1);
+    assign holds_ok = !past_valid_q || past_clear_q || (past_amount_q != '0)
+                      || (value == past_value_q);
     assign read_ok = !port_read || (prdata_o == value);
 
     `CFI_ASSERT(CounterCleared, cleared_ok)
@@ -715,9 +738,9 @@ module cfi_das_ctrl
 
     // saturation and a clear meeting an event, reached from a free start
     FormalCounterSaturateSeen :
-    cover property (@(posedge clk_i) disable iff (!rst_ni) ((value == '1) && counter_event[c] && !port_clear));
+    cover property (@(posedge clk_i) disable iff (!rst_ni) ((value == '1) && (counter_amount[c] != '0) && !port_clear));
     FormalCounterClearSeen :
-    cover property (@(posedge clk_i) disable iff (!rst_ni) ((value == '1) && counter_event[c] && port_clear));
+    cover property (@(posedge clk_i) disable iff (!rst_ni) ((value == '1) && (counter_amount[c] != '0) && port_clear));
 `endif
   end
 
@@ -726,6 +749,7 @@ module cfi_das_ctrl
   logic [PageHoldW-1:0] started_q[Pages];
   logic [PageHoldW-1:0] ended_q[Pages];
   logic [Pages-1:0] dropped_q;
+  logic [Pages-1:0] cut_ended_q;
 
   // a refused line table write answers with an error in its last cycle
   `CFI_ASSERT(LineRefusalAnswered,
@@ -744,13 +768,15 @@ module cfi_das_ctrl
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         started_q[p] <= '0;
-        ended_q[p]   <= '0;
+        ended_q[p] <= '0;
         dropped_q[p] <= 1'b0;
+        cut_ended_q[p] <= 1'b0;
       end else begin
         started_q[p] <= started_q[p] + PageHoldW'(firing_start_i && (firing_start_page_i == 1'(p)));
         ended_q[p] <= ended_q[p] + PageHoldW'(firing_done_i && (firing_done_page_i == 1'(p)))
-                      + PageHoldW'(dropped_q[p]);
+                      + PageHoldW'(dropped_q[p]) + PageHoldW'(cut_ended_q[p]);
         dropped_q[p] <= firing_drop_i && (firing_drop_page_i == 1'(p));
+        cut_ended_q[p] <= firing_cut_i && (firing_cut_page_i == 1'(p));
       end
     end
 

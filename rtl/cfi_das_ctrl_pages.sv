@@ -37,8 +37,8 @@ module cfi_das_ctrl_pages
     return merged;
   endfunction
 
-  logic [ CoordW-1:0] coord_q[Pages][  ChannelsMax] [Coords];
-  logic [WindowW-1:0] entry_q[Pages][WindowEntries];
+  logic [ CoordW-1:0] coord[Pages][  ChannelsMax] [Coords];
+  logic [WindowW-1:0] entry[Pages][WindowEntries];
 
   // positions, x, z and s of every channel
   for (genvar p = 0; p < Pages; p++) begin : gen_position_page
@@ -46,22 +46,25 @@ module cfi_das_ctrl_pages
       for (genvar j = 0; j < Coords; j++) begin : gen_coord
         logic selected;
         logic [CoordW-1:0] merged;
+        logic [CoordW-1:0] value_q;
 
         assign selected = position_write_i && (page_i == 1'(p))
                           && (channel_i == ChannelIdxW'(c)) && (coord_i == CoordIdxW'(j));
-        assign merged = CoordW'(strobe_merge(ApbDataW'(coord_q[p][c][j]), wdata_i, strb_i));
+        assign merged = CoordW'(strobe_merge(ApbDataW'(value_q), wdata_i, strb_i));
 
         // geometry is software state and keeps its value through reset
         always_ff @(posedge clk_i) begin
           if (selected) begin
-            coord_q[p][c][j] <= merged;
+            value_q <= merged;
           end
         end
+
+        assign coord[p][c][j] = value_q;
       end
 
-      assign positions_o[p][c].x = coord_q[p][c][0];
-      assign positions_o[p][c].z = coord_q[p][c][1];
-      assign positions_o[p][c].s = coord_q[p][c][2];
+      assign positions_o[p][c].x = coord[p][c][0];
+      assign positions_o[p][c].z = coord[p][c][1];
+      assign positions_o[p][c].s = coord[p][c][2];
     end
   end
 
@@ -70,21 +73,23 @@ module cfi_das_ctrl_pages
     for (genvar i = 0; i < WindowEntries; i++) begin : gen_entry
       logic selected;
       logic [WindowW-1:0] merged;
+      logic [WindowW-1:0] value_q;
 
       assign selected = window_write_i && (page_i == 1'(p)) && (entry_i == WindowAddrW'(i));
-      assign merged   = WindowW'(strobe_merge(ApbDataW'(entry_q[p][i]), wdata_i, strb_i));
+      assign merged   = WindowW'(strobe_merge(ApbDataW'(value_q), wdata_i, strb_i));
 
       always_ff @(posedge clk_i) begin
         if (selected) begin
-          entry_q[p][i] <= merged;
+          value_q <= merged;
         end
       end
 
-      assign window_o[p][i] = entry_q[p][i];
+      assign entry[p][i] = value_q;
+      assign window_o[p][i] = value_q;
     end
   end
 
-  // read back
+  // read back, an index past the end reads zero
   logic coord_valid;
   logic entry_valid;
 
@@ -94,11 +99,15 @@ module cfi_das_ctrl_pages
   always_comb begin
     position_rdata_o = '0;
     window_rdata_o   = '0;
-    if (coord_valid) begin
-      position_rdata_o[CoordW-1:0] = coord_q[page_i][channel_i][coord_i];
+    for (int j = 0; j < Coords; j++) begin
+      if (coord_i == CoordIdxW'(j)) begin
+        position_rdata_o[CoordW-1:0] = coord[page_i][channel_i][j];
+      end
     end
-    if (entry_valid) begin
-      window_rdata_o[WindowW-1:0] = entry_q[page_i][entry_i];
+    for (int i = 0; i < WindowEntries; i++) begin
+      if (entry_i == WindowAddrW'(i)) begin
+        window_rdata_o[WindowW-1:0] = entry[page_i][i];
+      end
     end
   end
 

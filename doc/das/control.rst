@@ -160,6 +160,9 @@ Each page has a hold count of ``PageHoldW`` (6) bits. Events of one cycle combin
    * - ``firing_drop_i``
      - ``firing_drop_page_i`` - 1
      - the edge after the one that ends the event cycle
+   * - ``firing_cut_i``
+     - ``firing_cut_page_i`` - 1
+     - the edge after the one that ends the event cycle
 
 Page p is in use when any of these holds:
 
@@ -193,8 +196,11 @@ that ends the cycle in which it is high.
    * - ``firing_complete_i``
      - accepts the firing's W-th beat
    * - ``firing_drop_i``, ``firing_drop_page_i``
-     - drops a firing: the next firing start for a firing cut short, its own firing start for a firing dropped
-       for its first line, and the edge after the one that completes a write clearing ENABLE
+     - drops a firing for its first line (its own firing start), or drops the open firing because ENABLE was
+       cleared (the edge after the one that completes the clearing write)
+   * - ``firing_cut_i``, ``firing_cut_page_i``
+     - accepts a firing start while a firing is open, which cuts the open firing short. The page is that of
+       the open firing
    * - ``stray_beat_i``
      - accepts a stray beat
    * - ``firing_done_i``, ``firing_done_page_i``
@@ -203,7 +209,10 @@ that ends the cycle in which it is high.
      - takes a sample with a saturated part on ``m_axis``
 
 ``firing_open_i`` is a level, high from the edge that accepts a firing start to the edge that completes or
-drops the firing, and it is STATUS[2]. The page inputs are read only while their pulse is high.
+drops the firing, and it is STATUS[2]. A firing dropped for its first line is never open. The page inputs are
+read only while their pulse is high. ``firing_cut_i`` and ``firing_drop_i`` are both high when the firing start
+that cuts the open firing short is itself dropped for its first line, and the two firings are then counted and
+released separately.
 
 Complete firings and stop
 -------------------------
@@ -222,14 +231,15 @@ Interrupts and counters
 -----------------------
 
 IRQ_STATUS bits are set by one-cycle events: ``firing_done_i`` sets DONE, the stop rule sets STOPPED,
-``firing_drop_i`` sets DROPPED, ``saturated_i`` sets SATURATED, a refused COMMIT write or a refused pending
+``firing_drop_i`` or ``firing_cut_i`` sets DROPPED, ``saturated_i`` sets SATURATED, a refused COMMIT write or a refused pending
 request sets CONFIG, and a refused page write sets PAGE. A W1C write clears the bits set in byte 0 of its data,
 and an event on the same edge wins. ``irq_done_o`` and ``irq_error_o`` are flops loaded with the OR of the next
 status ANDed with the next enable over bits 1 to 0 and 5 to 2, so they follow IRQ_STATUS and IRQ_ENABLE in the
 same cycle.
 
 The four counters are 32-bit registers. In one cycle the write clear is applied first and the event increment
-second, and the increment is skipped at 0xFFFFFFFF.
+second, and the sum saturates at 0xFFFFFFFF. FIRINGS_DROPPED steps by two when a cut and a first-line drop
+come in one cycle, so a clear meeting them leaves 2.
 
 .. list-table::
    :header-rows: 1
@@ -239,7 +249,7 @@ second, and the increment is skipped at 0xFFFFFFFF.
    * - FIRINGS_DONE
      - ``firing_done_i``
    * - FIRINGS_DROPPED
-     - ``firing_drop_i``
+     - ``firing_drop_i`` plus ``firing_cut_i``
    * - STRAY_BEATS
      - ``stray_beat_i``
    * - SATURATED
@@ -269,7 +279,7 @@ Latency
    * - ``firing_done_i`` high in cycle c
      - Count lowered, a window write allowed from cycle c + 1 if nothing else holds the page
      - 1
-   * - ``firing_drop_i`` high in cycle c
+   * - ``firing_drop_i`` or ``firing_cut_i`` high in cycle c
      - Count lowered, a window write allowed from cycle c + 2 if nothing else holds the page
      - 2
 
@@ -288,16 +298,16 @@ only while ENABLE is 1 and names the page of the set that the ingest captures, t
 count overflows or underflows, that a position or window write reaches the pages only for a free page, that
 STOPPED is set only while ENABLE is 0, and that the interrupt outputs equal the masked status.
 
-Each counter carries five assertions, stated from the event input and the APB access to its address. A write to
-the address clears the counter, or sets it to 1 when the event comes on the same edge. An event adds exactly one
-below 0xFFFFFFFF and leaves 0xFFFFFFFF unchanged. Without a write or an event the counter holds, and a read of
+Each counter carries five assertions, stated from the event inputs and the APB access to its address. A write to
+the address clears the counter, or sets it to the number of events on the same edge. Events add their number and
+the sum saturates at 0xFFFFFFFF. Without a write or an event the counter holds, and a read of
 the address returns it.
 
-The page rule is checked at the port against a count kept apart from the unit's own: for each page, the firing
-starts minus the done pulses and the drops (each drop one edge late). A position or window write completing to a
-page that this count holds or that a set names must answer ``pslverr_o``, and one to a page that is neither must
-not. A line table write decided for such a page must not raise ``line_req_o``, and one for a free page must. The
-unit's hold count must equal the separate count.
+The page rule is checked at the port against a count kept apart from the unit's own. For each page it is the
+firing starts minus the done pulses, the drops and the cuts, each drop and cut one edge late. A position or
+window write completing to a page that this count holds or that a set names must answer ``pslverr_o``, and one
+to a page that is neither must not. A line table write decided for such a page must not raise ``line_req_o``,
+and one for a free page must. The unit's hold count must equal the separate count.
 
 Formal proof
 ------------
@@ -306,12 +316,17 @@ Formal proof
 the line generator. Reset is applied in the first cycle. The APB master is free within the protocol: an access
 phase follows its setup phase and is held until PREADY with the address, direction, data and strobes of the setup
 phase. The line generator answers every request in the next cycle with free read data. The unit events are free
-within what the ingest and output can produce: a firing start only while ENABLE is 1, with the page of the set
-that the ingest captures, and only while fewer than six firings are open or complete; a firing start while a
-firing is open drops it; a drop names the open firing or, for a first-line drop, the firing started in the same
-cycle; a completion only for the open firing and never with a start or a drop; a done only for a page with a
-complete firing. The geometry page registers are replaced by a model with free read data, because no property
-depends on their contents and the full registers make the model far slower to build.
+within what the ingest and output can produce:
+
+* a firing start only while ENABLE is 1, with the page of the set that the ingest captures, and only while fewer
+  than six firings are open or complete,
+* a firing start while a firing is open cuts that firing short,
+* a drop names the firing started in the same cycle (its first line), or else the open firing while ENABLE is 0,
+* a completion only for the open firing, and never with a start or a drop,
+* a done only for a page with a complete firing.
+
+The geometry page registers are replaced by a model with free read data, because no property depends on their
+contents and the full registers make the model far slower to build.
 
 .. list-table::
    :header-rows: 1
@@ -328,7 +343,8 @@ depends on their contents and the full registers make the model far slower to bu
    * - races
      - cover, depth 12
      - A position write refused while ENABLE is 0 for the page of the open firing, a write refused on the edge
-       after a drop, and a write that goes through on the second edge after a drop
+       after a drop, a write that goes through on the second edge after a drop or cut, and a cut and a
+       first-line drop of the other page on one edge
    * - counters
      - cover, depth 4, from any start state
      - Each counter at 0xFFFFFFFF meets an event, with and without a clearing write

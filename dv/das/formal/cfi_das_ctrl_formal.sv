@@ -13,7 +13,6 @@ module cfi_das_ctrl_formal
     input logic                firing_start_i,
     input logic                firing_complete_i,
     input logic                firing_drop_i,
-    input logic                drop_new_i,
     input logic                stray_beat_i,
     input logic                firing_done_i,
     input logic                firing_done_page_i,
@@ -40,6 +39,7 @@ module cfi_das_ctrl_formal
   logic commit_apply;
   logic start_page;
   logic drop_page;
+  logic firing_cut;
   logic line_req;
   cfi_das_line_access_t line_access;
   logic line_ack_q;
@@ -101,19 +101,22 @@ module cfi_das_ctrl_formal
     end
   end
 
-  // firings as the ingest and output report them: one open firing, complete firings per page,
-  // and a firing start while one is open cuts that one short
+  // firings as the ingest and output report them: one open firing, complete firings per page, a
+  // firing start while one is open cuts that one short, and a drop names the firing started in the
+  // same cycle (its first line) or else the open one (ENABLE cleared)
   logic open_q;
   logic open_page_q;
   logic [HeldW-1:0] complete_q[Pages];
   logic [Pages-1:0] dropped_q;
+  logic [Pages-1:0] cut_q;
   logic [Pages-1:0] released_q;
   logic [31:0] firings_held;
   logic open_next;
 
   assign start_page = commit_pending ? pending_cfg.page : active_cfg.page;
   assign commit_apply = firing_start_i && commit_pending;
-  assign drop_page = drop_new_i ? start_page : open_page_q;
+  assign drop_page = firing_start_i ? start_page : open_page_q;
+  assign firing_cut = firing_start_i && open_q;
   assign firings_held = 32'(complete_q[0]) + 32'(complete_q[1]) + 32'(open_q);
 
   always_comb begin
@@ -121,11 +124,8 @@ module cfi_das_ctrl_formal
       assume (enable);
       assume (firings_held < HeldMax);
     end
-    if (firing_start_i && open_q) begin
-      assume (firing_drop_i && !drop_new_i);
-    end
-    if (firing_drop_i) begin
-      assume (drop_new_i ? firing_start_i : open_q);
+    if (firing_drop_i && !firing_start_i) begin
+      assume (open_q && !enable);
     end
     if (firing_complete_i) begin
       assume (open_q && !firing_start_i && !firing_drop_i);
@@ -135,7 +135,7 @@ module cfi_das_ctrl_formal
     end
   end
 
-  assign open_next = firing_start_i ? !(firing_drop_i && drop_new_i)
+  assign open_next = firing_start_i ? !firing_drop_i
                                     : open_q && !firing_complete_i && !firing_drop_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -161,11 +161,13 @@ module cfi_das_ctrl_formal
       if (!rst_ni) begin
         complete_q[p] <= '0;
         dropped_q[p]  <= 1'b0;
+        cut_q[p]      <= 1'b0;
         released_q[p] <= 1'b0;
       end else begin
         complete_q[p] <= complete_q[p] + HeldW'(completed) - HeldW'(done);
         dropped_q[p]  <= firing_drop_i && (drop_page == 1'(p));
-        released_q[p] <= dropped_q[p];
+        cut_q[p]      <= firing_cut && (open_page_q == 1'(p));
+        released_q[p] <= dropped_q[p] || cut_q[p];
       end
     end
   end
@@ -196,6 +198,8 @@ module cfi_das_ctrl_formal
       .firing_complete_i  (firing_complete_i),
       .firing_drop_i      (firing_drop_i),
       .firing_drop_page_i (drop_page),
+      .firing_cut_i       (firing_cut),
+      .firing_cut_page_i  (open_page_q),
       .stray_beat_i       (stray_beat_i),
       .firing_done_i      (firing_done_i),
       .firing_done_page_i (firing_done_page_i),
@@ -227,7 +231,7 @@ module cfi_das_ctrl_formal
     logic line_ok;
 
     assign firing_count = 32'(open_q && (open_page_q == 1'(p))) + 32'(complete_q[p])
-                          + 32'(dropped_q[p]);
+                          + 32'(dropped_q[p]) + 32'(cut_q[p]);
     assign held = (firing_count != 0) || (firing_start_i && (start_page == 1'(p)));
     assign refused_ok = !(window_write && (window_page == 1'(p)) && held) || pslverr;
     assign line_ok = !(line_write && (line_access.page == 1'(p)) && held);
@@ -253,6 +257,8 @@ module cfi_das_ctrl_formal
   FormalWriteAfterDrop :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
                   (window_write && !pslverr && released_q[window_page]));
+  FormalCutAndDropped :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (firing_cut && firing_drop_i && (open_page_q != start_page)));
   FormalRefusedOnEdgeAfterDrop :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
                   (window_write && pslverr && !enable && dropped_q[window_page]));

@@ -25,7 +25,7 @@ prove: select -assert-count 42 t:$check r:FLAVOR=assert %i
 prove: chformal -cover -remove
 races: chformal -assert -remove
 races: chformal -cover -remove */c:*Seen
-races: select -assert-count 3 t:$check r:FLAVOR=cover %i
+races: select -assert-count 4 t:$check r:FLAVOR=cover %i
 counters: chformal -assert -remove
 counters: chformal -cover -remove t:$check r:FLAVOR=cover %i */c:*Seen %d
 counters: select -assert-count 8 t:$check r:FLAVOR=cover %i
