@@ -134,6 +134,13 @@ is imaged. A target is imaged when its own focal point is within 6 dB of the env
 over all lines and 6 depth samples either side. A target in the multiline scenes can peak on a neighbouring
 line, because the lines are closer than the lateral resolution, and the imaging rule allows for that.
 
+The study also measures the read position of every channel below C at every focal point against the
+double-precision delay. Against the root of the stepped values X, Z and T, the worst error is 0.500·2^-16
+samples, within the 2^-17 that the chapter states (a larger error is a miss). Against a delay from exactly
+stepped values (b + k·d without rounding) it is 1.198·2^-16 samples, because the rounding of X, Z and T to
+2^-16 adds to that of the root. A bound of 2^-16 on the read position therefore holds against the stepped values
+that the lane receives, and not against exact stepping.
+
 The study also runs the speckle firings at ρ = 4 and M = 4 with one format narrowed at a time. The root
 truncated to 2^-10 samples, the bound that the design review rejected, and a weight kept to 2^-8 both miss the
 target, while a phase kept to 2^-12 cycle still meets it. The chapter keeps the phase to 2^-20 cycle.

@@ -232,6 +232,25 @@ def reference(cfg, page, record, first_line):
     return term.sum(axis=2) / 2.0 ** cfg.shift, live.sum(axis=2)
 
 
+def reference_delay(cfg, page, first_line, stepped_exactly=True):
+    """Double-precision read position [N_out, M, 64] in samples, from exact or from rounded stepped values."""
+    entries = page.line[first_line:first_line + cfg.lines]
+    if stepped_exactly:
+        k = np.arange(cfg.depth, dtype=np.float64)[:, None, None]
+
+        def value(base, step):
+            b = signed(entries[:, FIELDS.index(base)], 28).astype(np.float64)[None, :, None] / 65536.0
+            d = signed(entries[:, FIELDS.index(step)], 32).astype(np.float64)[None, :, None] / 2.0 ** 28
+            return b + k * d
+        x, z, t = value("x0", "sx"), value("z0", "sz"), value("t0", "ts")
+    else:
+        p = focal_points(cfg, page, first_line)
+        x, z, t = (p[name][:, :, None].astype(np.float64) / 65536.0 for name in ("x", "z", "t"))
+    xc = signed(page.x, 28).astype(np.float64)[None, None, :] / 65536.0
+    zc = signed(page.z, 28).astype(np.float64)[None, None, :] / 65536.0
+    return t + np.sqrt((x - xc) ** 2 + (z - zc) ** 2)
+
+
 def error_db(exact, double):
     power = np.sum(np.abs(double) ** 2)
     error = np.sum(np.abs(exact - double) ** 2)

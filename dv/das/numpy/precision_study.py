@@ -101,6 +101,7 @@ def main():
     rng = np.random.default_rng(SEED)
     misses = 0
     worst = {}
+    delay_worst = {False: 0.0, True: 0.0}
     rows = 0
     print(f"{'firing':40s} {'N_in':>5s} {'shift':>5s} {'error dB':>9s} {'live min':>8s}")
     for label, kind, spec in sweep():
@@ -115,6 +116,12 @@ def main():
         if err > TARGET_DB or sat:
             print(f"  MISS {spec['name']}: error {err:.1f} dB against {TARGET_DB:.0f} dB, {sat} saturated")
             misses += 1
+        tau = dm.channels(case["cfg"], case["page"], np.zeros((dm.CHANNELS, case["cfg"].samples), complex),
+                          case["first_line"])["tau"] / 65536.0
+        for exact_steps in (False, True):
+            delay = np.abs(tau - dm.reference_delay(case["cfg"], case["page"], case["first_line"], exact_steps))
+            used = delay[:, :, :case["cfg"].channels].max()
+            delay_worst[exact_steps] = max(delay_worst[exact_steps], used)
         for text in dc.target_misses(case):
             print(f"  MISS {spec['name']}: {text}")
             misses += 1
@@ -125,6 +132,13 @@ def main():
         print(f"  {label:10s} {kind:8s} {value:7.1f}")
     overall = max(worst.values())
     print(f"worst of {rows} firings: {overall:.1f} dB, target {TARGET_DB:.0f} dB, margin {TARGET_DB - overall:.1f} dB")
+
+    # the chapter bounds the first against 2^-17; the second adds the rounding of the stepped values
+    print(f"read position error, worst over every channel below C: {delay_worst[False] * 65536:.3f} x 2^-16 samples "
+          f"against the root of the stepped values, {delay_worst[True] * 65536:.3f} x 2^-16 against exact stepping")
+    if delay_worst[False] > 2.0 ** -17:
+        print("  MISS read position beyond 2^-17 samples of the root of the stepped values")
+        misses += 1
 
     # narrower formats on the hardest corner, for the margin of the chosen ones
     hard = [spec for label, kind, spec in sweep() if spec["rho"] == 4.0 and spec["lines"] == 4
