@@ -84,7 +84,7 @@ class Scene:
         assert far + 6.0 < samples, f"record of {samples} samples too short for a read position of {far:.1f}"
 
     def _lines(self):
-        """Origin, direction, aperture centre at start and its step, per line."""
+        """Origin, direction and arc position (convex arrays only) of each line."""
         m = np.arange(self.lines) - (self.lines - 1) / 2.0
         result = []
         for j in m:
@@ -92,19 +92,19 @@ class Scene:
                 theta = self.angle + np.deg2rad(0.75) * (j - m[-1])
                 origin = np.zeros(2)
                 direction = np.array([np.sin(theta), np.cos(theta)])
-                result.append((origin, direction, 0.0, 0.0, theta))
+                result.append((origin, direction, 0.0))
             elif self.kind == "convex":
                 theta = self.angle + (j - m[-1]) * 0.5 * self.pitch / self.radius
                 origin = np.array([self.radius * np.sin(theta), self.radius * np.cos(theta) - self.radius])
                 direction = np.array([np.sin(theta), np.cos(theta)])
-                result.append((origin, direction, self.radius * theta, 0.0, theta))
+                result.append((origin, direction, self.radius * theta))
             else:
                 span = 0.25 * self.channels * self.pitch
                 x0 = j * 0.5 * self.pitch
                 if self.angle != 0.0:
                     x0 -= 0.5 * span
                 direction = np.array([np.sin(self.angle), np.cos(self.angle)])
-                result.append((np.array([x0, 0.0]), direction, None, None, self.angle))
+                result.append((np.array([x0, 0.0]), direction, None))
         return result
 
     def transmit_time(self, px, pz):
@@ -116,7 +116,7 @@ class Scene:
         return px * np.sin(self.angle) + pz * np.cos(self.angle)
 
     def point_on_line(self, m, k):
-        origin, direction, _, _, _ = self.line_params[m]
+        origin, direction, _ = self.line_params[m]
         d = self.start + k * self.step
         return origin + d * direction
 
@@ -137,7 +137,7 @@ class Scene:
     def entries(self, first_line):
         """Line table words of lines first_line .. first_line + M - 1."""
         words = np.zeros((dm.ENTRIES, 12), dtype=np.int64)
-        for m, (origin, direction, arc, _, _) in enumerate(self.line_params):
+        for m, (origin, direction, arc) in enumerate(self.line_params):
             p0 = origin + self.start * direction
             dp = self.step * direction
             t0 = self.transmit_time(p0[0], p0[1])
@@ -253,7 +253,7 @@ def build(spec, rng):
                 saturated=saturated, double=double, live=live, targets=targets)
 
 
-def envelope_peak(image, m, k, half):
+def envelope_peak(image, k, half):
     """Position (line, depth) of the largest |y| over depths k - half .. k + half of every line."""
     lo, hi = max(0, k - half), min(image.shape[0], k + half + 1)
     window = np.abs(image[lo:hi])
@@ -266,8 +266,8 @@ def target_misses(case):
     misses = []
     for m, k in case["targets"]:
         level = abs(case["double"][k, m])
-        peak_double = tuple(map(int, envelope_peak(case["double"], m, k, PEAK_HALF)))
-        peak_exact = tuple(map(int, envelope_peak(case["exact"], m, k, PEAK_HALF)))
+        peak_double = tuple(map(int, envelope_peak(case["double"], k, PEAK_HALF)))
+        peak_exact = tuple(map(int, envelope_peak(case["exact"], k, PEAK_HALF)))
         if peak_exact != peak_double:
             misses.append(f"target at line {m} depth {k} peaks at {peak_exact} bit-exact, {peak_double} double")
         # imaged: its own focal point within 6 dB of the peak around it
@@ -327,7 +327,7 @@ def write_case(path, case):
     cfg, page = case["cfg"], case["page"]
     spec = case["spec"]
     group = spec.get("group", 0)
-    tdata, tuser, tlast = dm.stream(case["exact"], case["saturated"], group)
+    tdata, tuser, tlast = dm.stream(case["exact"], group)
     double = case["double"].reshape(-1)
     lines = ["das_case 1", "generated das-cases", f"name {spec['name']}",
              f"config {cfg.channels} {cfg.samples} {cfg.lines} {cfg.depth} {cfg.rho:08x} {cfg.alpha:04x} "

@@ -176,7 +176,7 @@ def beamform(cfg, page, record, first_line):
     return out_i + 1j * out_q, sat_i | sat_q
 
 
-def stream(out, sat, group):
+def stream(out, group):
     """Output beats in port order: (tdata, tuser, tlast) for depth-major, line-minor samples."""
     depth, lines = out.shape
     i = out.real.astype(np.int64).reshape(-1) & 0xFFFF
