@@ -32,6 +32,7 @@ class cfi_das_tb_cfg;
   rand int unsigned rho_class;
   rand int unsigned mask_class;
   rand int unsigned shift_class;
+  rand int unsigned width_class;
 
   constraint legal_c {
     quads inside {[1 : 16]};
@@ -62,6 +63,9 @@ class cfi_das_tb_cfg;
     rho_class inside {[0 : 5]};
     mask_class inside {[0 : 5]};
     shift_class inside {[0 : 3]};
+    width_class inside {[0 : 3]};
+    width_class == 0 -> half_width == 32'h1000;
+    width_class inside {[1 : 2]} -> half_width inside {[32'h1001 : 32'h8_0000]};
     quads_class == 0 -> quads == 1;
     quads_class == 1 -> quads inside {[2 : 8]};
     quads_class == 2 -> quads inside {[9 : 15]};

@@ -44,6 +44,9 @@ class cfi_das_tb_env;
   int drop_counts[3];
   int commits_applied;
 
+  // line table entries written since power-up, by page * 512 + entry
+  bit line_written[int];
+
   // every firing sent, for the cover points
   int geometry_kind;
   int window_kind;
@@ -336,9 +339,15 @@ class cfi_das_tb_env;
         for (int f = 0; f < LineFields; f++) text = {text, $sformatf(" %08h", page.words[entries[n]*16+f])};
         $display("page %0d line %0d:%s", index, entries[n], text);
       end
-      for (int f = 0; f < LineFields; f++) begin
-        write(line_addr(entries[n], f), page.words[entries[n]*16+f], 4'hF, slverr);
-        refused += slverr;
+      begin
+        int entry_refused;
+        entry_refused = 0;
+        for (int f = 0; f < LineFields; f++) begin
+          write(line_addr(entries[n], f), page.words[entries[n]*16+f], 4'hF, slverr);
+          entry_refused += slverr;
+        end
+        refused += entry_refused;
+        if (entry_refused == 0) line_written[index*LineEntries+entries[n]] = 1;
       end
     end
   endtask

@@ -23,6 +23,40 @@ class cfi_das_test_random extends cfi_das_test_base;
     return total;
   endfunction
 
+  bit traffic_done;
+
+  // Register traffic beside the firings: reads of every kind, interrupt enables, W1C, read-only and unmapped
+  // writes. Counters are not cleared here, so the end counts stay exact, and LINE_PAGE is left to the loads.
+  task register_traffic();
+    int offsets[$];
+    offsets = '{RegId, RegControl, RegStatus, RegIrqStatus, RegIrqEnable, RegChannels, RegSamples, RegLines,
+                RegDepth, RegRho, RegAlpha, RegHalfWidth, RegShift, RegPage, RegMaskLo, RegMaskHi, RegFiringsDone,
+                RegFiringsDropped, RegStrayBeats, RegSaturated, RegLinePage};
+    while (!traffic_done) begin
+      logic [31:0] data;
+      bit slverr;
+      env.wait_cycles($urandom_range(20, 300));
+      case ($urandom_range(0, 9))
+        0, 1, 2, 3: env.read(offsets[$urandom_range(0, offsets.size() - 1)], data);
+        4: env.write_reg(RegIrqEnable, $urandom);
+        5: env.write_reg(RegIrqStatus, $urandom);
+        6: env.write($urandom_range(0, 1) ? RegId : RegStatus, $urandom, 4'hF, slverr);
+        7: env.write(16'h0100 + 4 * $urandom_range(0, 15), $urandom, 4'hF, slverr);
+        8: env.read(cfi_das_tb_env::position_addr($urandom_range(0, 1), $urandom_range(0, 63), $urandom_range(0, 2)),
+                    data);
+        default: begin
+          // an entry written on both pages, since a load may switch LINE_PAGE before this read
+          int entries[$];
+          foreach (env.line_written[key])
+            if (key < LineEntries && env.line_written.exists(key + LineEntries)) entries.push_back(key);
+          if (entries.size() > 0)
+            env.read(cfi_das_tb_env::line_addr(entries[$urandom_range(0, entries.size() - 1)], $urandom_range(0, 11)),
+                     data);
+        end
+      endcase
+    end
+  endtask
+
   task body();
     int rounds;
     int faults;
@@ -34,6 +68,10 @@ class cfi_das_test_random extends cfi_das_test_base;
     random_cfg.max_beats = arg("max_beats", 1024);
     random_cfg.max_reads = arg("max_reads", 1024);
     env.write_reg(RegIrqEnable, 32'h3F);
+    if (arg("registers", 1))
+      fork
+        register_traffic();
+      join_none
     for (int round = 0; round < rounds; round++) begin
       cfi_das_cfg_t cfg;
       cfi_das_tb_geometry_e kind;
@@ -92,6 +130,8 @@ class cfi_das_test_random extends cfi_das_test_base;
     env.send_firing(last_cfg, last_first, DataRandom, 1'b0);
     good_firings++;
     env.wait_drained();
+    traffic_done = 1;
+    env.wait_cycles(400);
     if (env.scoreboard.firings_seen != good_firings)
       error($sformatf("random: %0d firings out, %0d complete firings sent", env.scoreboard.firings_seen,
                       good_firings));
