@@ -4,8 +4,8 @@ Numeric verification of the delay-and-sum beamformer
 The beamformer's output is checked at two levels. Every test compares it bit for bit with the transaction-level
 model, and the accuracy cases also compare it with a double-precision beamformer of the same algorithm, which
 shows that the fixed-point formats of the Arithmetic section of the interface chapter carry the 60 dB target.
-The formats were fixed by a bit-exact NumPy study over the geometries, channel counts, line counts and
-demodulation ratios of the block's targets. The models, the study and the case generator were written from the
+A bit-exact NumPy study over the geometries, channel counts, line counts and demodulation ratios of the
+block's targets checks the formats against that target and shows the margin that narrower ones would leave. The models, the study and the case generator were written from the
 interface chapter, the package and the top's ports, without the RTL bodies.
 
 Models
@@ -21,7 +21,7 @@ Three implementations of the Arithmetic section are kept, each written separatel
      - Use
    * - Transaction-level model
      - ``dv/das/model/cfi_das_model_pkg.sv``
-     - Scoreboard of the top-level tests, chain test, lane bench cross-check
+     - Scoreboard of the top-level tests and of the chain test
    * - Bit-exact NumPy model
      - ``dv/das/numpy/das_model.py`` (``beamform``)
      - Expected output of the cases, precision study
