@@ -25,7 +25,8 @@ typedef enum int {
   RacePageAtDrop,
   RaceStatusClear,
   RaceShadowMakesIllegal,
-  RaceLineDuringFetch
+  RaceLineDuringFetch,
+  RaceStartAfterShadowWrite
 } cfi_das_tb_race_e;
 
 class cfi_das_tb_coverage;
@@ -138,6 +139,7 @@ class cfi_das_tb_coverage;
       bins status_clear = {RaceStatusClear};
       bins shadow_makes_illegal = {RaceShadowMakesIllegal};
       bins line_during_fetch = {RaceLineDuringFetch};
+      bins start_after_shadow_write = {RaceStartAfterShadowWrite};
     }
   endgroup
 

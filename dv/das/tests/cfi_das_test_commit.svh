@@ -58,7 +58,9 @@ class cfi_das_test_commit extends cfi_das_test_base;
       end
       send_firings(sets[i], 2, firsts[i]);
       started += 2;
-      wait_started(started - 1);
+
+      // the next request must come after this set's last firing start, or that start would apply it
+      wait_started(started);
     end
     env.wait_drained();
     if (env.scoreboard.lengths.size() != 2 * sets.size())
@@ -198,6 +200,7 @@ class cfi_das_test_commit extends cfi_das_test_base;
   task shadow_illegal();
     cfi_das_cfg_t first_set;
     cfi_das_cfg_t second_set;
+    bit slverr;
     first_set = cfi_das_tb_cfg::fixed(8, 64, 2, 16);
     second_set = cfi_das_tb_cfg::fixed(16, 64, 1, 32);
     load(first_set);
@@ -219,9 +222,14 @@ class cfi_das_test_commit extends cfi_das_test_base;
     env.wait_drained();
     check_length(first_set, "after the refused request");
 
-    // a shadow write that keeps the set legal leaves the request to apply
+    // A shadow write that keeps the set legal leaves the request to apply. A firing start in the cycle after
+    // that write takes the active set, because the legality register still describes the old shadows.
     env.commit();
-    env.write_reg(RegDepth, 32'd48);
+    env.coverage.sample_race(RaceStartAfterShadowWrite);
+    race_firing_start(first_set, 0, -1, RegDepth, 32'd48, slverr);
+    env.wait_drained();
+    check_length(first_set, "firing start in the cycle after a shadow write");
+    expect_status(StatusCommitBit, 1, "request kept over a firing start after a shadow write");
     second_set.depth = 48;
     send_firings(second_set, 1, 80);
     env.wait_drained();

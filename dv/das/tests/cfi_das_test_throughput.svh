@@ -40,6 +40,53 @@ class cfi_das_test_throughput extends cfi_das_test_base;
     if (steady == 0) error("throughput: no firing reached the steady state, send more firings");
   endfunction
 
+  // Sets committed behind back-to-back firings with the output unstalled. A commit that lowers W below the R
+  // of the firing before it stalls the input once, by at most R_old - W_new, and no commit stalls otherwise.
+  task reshape();
+    cfi_das_cfg_t sets[$];
+    int firsts[$];
+    int widths[$];
+    int per_set;
+    sets.push_back(cfi_das_tb_cfg::fixed(16, 256, 4, 256, 0));
+    sets.push_back(cfi_das_tb_cfg::fixed(8, 128, 2, 128, 1));
+    sets.push_back(cfi_das_tb_cfg::fixed(64, 64, 2, 128, 0));
+    sets.push_back(cfi_das_tb_cfg::fixed(32, 96, 3, 100, 1));
+    firsts = '{0, 20, 40, 60};
+    per_set = 3;
+    foreach (sets[i]) load(sets[i], GeometryLinear, firsts[i]);
+    env.sink.ready_percent = 100;
+    env.start_with(sets[0]);
+    foreach (sets[i]) begin
+      if (i > 0) begin
+        while (env.first_beat_cycles.size() < per_set * i) env.wait_cycles(1);
+        env.program_cfg(sets[i]);
+        env.commit();
+      end
+      send_firings(sets[i], per_set, firsts[i], DataSmall);
+      repeat (per_set) widths.push_back(cfi_das_tb_cfg::beats(sets[i]));
+    end
+    env.wait_drained();
+
+    // the stall lands on the first or second firing of the new set, where the old set's read still holds a half
+    for (int i = 0; i < sets.size(); i++) begin
+      longint stall;
+      int bound;
+      stall = 0;
+      for (int n = per_set * i; n < per_set * (i + 1); n++)
+        if (n > 0 && n < env.last_beat_cycles.size())
+          stall += env.last_beat_cycles[n] - env.last_beat_cycles[n-1] - widths[n];
+      bound = i == 0 ? 0 : cfi_das_tb_cfg::reads(sets[i-1]) - cfi_das_tb_cfg::beats(sets[i]);
+      if (bound < 0) bound = 0;
+      $display("throughput: commit to %s, %0d stall cycles over its firings, at most R_old - W_new = %0d",
+               cfi_das_tb_cfg::text(sets[i]), stall, bound);
+      if (stall > bound) error($sformatf("throughput: commit to set %0d stalled %0d cycles, at most %0d", i, stall,
+                                         bound));
+    end
+    if (env.scoreboard.firings_seen != per_set * sets.size())
+      error($sformatf("throughput: reshape, %0d firings out, %0d sent", env.scoreboard.firings_seen,
+                      per_set * sets.size()));
+  endtask
+
   task body();
     cfi_das_cfg_t cfg;
     string relation;
@@ -49,6 +96,10 @@ class cfi_das_test_throughput extends cfi_das_test_base;
     longint edges;
     longint checked_before;
     cfi_das_tb_geometry_e kind;
+    if ($test$plusargs("reshape")) begin
+      reshape();
+      return;
+    end
     if ($value$plusargs("relation=%s", relation)) begin
       cfg = draw(relation == "over" ? RelationOver : relation == "equal" ? RelationEqual : RelationUnder);
       cfg.page = 1'($urandom_range(0, 1));

@@ -1,0 +1,408 @@
+Delay-and-sum beamformer verification
+=====================================
+
+The block-level testbench drives ``cfi_das_top`` through its stream, register and interrupt ports and compares
+everything the block presents with a bit-exact transaction-level model. The lane has a unit testbench of its
+own, one test chains the beamformer into the color-flow processor, and the channel-data cases of the NumPy
+generator carry a double-precision beamformer that the accuracy tests measure against. The model, the
+testbenches and the tests were written from the interface chapter, the package and the ports of the top,
+without the RTL bodies of the block. Where the design and the model disagree, the specification decides which
+one is fixed.
+
+Testbench
+---------
+
+The testbench ``tb_das`` is built from plain classes joined by mailboxes and direct calls, without UVM. Every
+test runs the same environment and differs only in the traffic it queues and the knobs it sets. The knobs are
+plusargs (``+test``, ``+case``, sizes such as ``+channels``, ``+samples``, ``+lines`` and ``+depth``,
+``+gaps``, ``+ready``, ``+stalls``, ``+rounds``, ``+max_beats``, ``+max_reads``), so a test line means the
+same in the simulator and in Verilator.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Component
+     - Job
+   * - Configuration class
+     - Draws a legal set over the whole range of the interface chapter: C a multiple of 4 from 4 to 64, N_in 64
+       to 2,048, M 1 to 16, N_out 16 to 2,048, ρ from 0 to 4.0, any α, h_min from 1/16 sample, any shift,
+       page and mask. The ends of each range come up often, and size knobs cap W = C·N_in/4 and
+       R = M·N_out·P. A relation knob asks for R < W, R = W or R > W.
+   * - Geometry
+     - Builds a page as software would: element positions of a flat array (straight and steered lines), a
+       phased array with lines over ±45° and a convex array with lines over ±30°, each with the aperture rule
+       of the interface chapter for its kind, or random positions and line entries with junk in the reserved
+       bits. The depth step is chosen so that the read positions fill the record, and a fit factor lets the far
+       end of a line leave it. Windows are rectangular, Hann, Hamming, Tukey, triangular or random.
+   * - Stream source
+     - Builds firings time-major from a record of C channels by N_in samples, with the first line and group
+       bit in TUSER on the first beat and random junk in TUSER[10:1] on every other beat. A firing can be cut
+       short after any beat. It also sends stray beats. The data is random words, small values, zeros, full
+       scale, tones with a phase per channel, or one impulse per channel.
+   * - Stream driver
+     - Drives ``s_axis`` with optional random gaps of one to four cycles and drops its queue at reset. Beside
+       the port it marks each firing's own first and last beat for the monitor.
+   * - Sink
+     - Drives ``m_axis_tready_i`` high at a set percentage of cycles, with optional stalls of up to 200 cycles,
+       a hold to fill the pipeline, and a manual mode in which the test drives it.
+   * - APB master
+     - APB4 transfers with random PPROT, one at a time, counting the wait states of each and failing the test
+       when PREADY stays low for 16 cycles.
+   * - Monitor
+     - On every clock edge hands the model the events of that edge in the model's order (accepted beat, APB
+       write, APB read, taken output sample, end of edge), checks every APB read and the PSLVERR of every
+       write, checks both interrupt pins, and records input stalls, firing start and end edges, the edge that
+       presents each firing's first sample and the spacing of output samples.
+   * - Scoreboard
+     - Hands every output sample to the model, which compares TDATA, TUSER and TLAST bit for bit in order, and
+       checks TUSER[0], TUSER[1] and TLAST against the sample's place in its firing. It keeps the samples of a
+       firing when a test asks for them.
+   * - Timing class
+     - W, R, P, the steady-state stall R - W and the latency bound of 128 cycles.
+   * - Input ready check
+     - Checks ``s_axis_tready_o`` on every edge within a firing, and on every edge of a run that must not
+       stall.
+   * - Coverage collector
+     - The cover groups of Cover points below.
+   * - DUT wrapper
+     - Instantiates the top and holds the port assertions listed below.
+   * - Watchdog
+     - Fails the test after 2,000,000 cycles (``+watchdog=N``) and when a drain leaves expected samples unsent
+       for 200,000 cycles.
+
+The DUT wrapper asserts on every edge:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Assertion
+     - Rule
+   * - ``quiet_in_reset``
+     - While ``rst_ni`` is low, TREADY, TVALID, PREADY, PSLVERR and both interrupts are 0.
+   * - ``outputs_known``
+     - Out of reset, TREADY, TVALID, PREADY, PSLVERR and both interrupts are never X or Z.
+   * - ``output_payload_known``
+     - TDATA, TUSER and TLAST of ``m_axis`` are known while TVALID is high.
+   * - ``output_hold``, ``input_hold``
+     - A beat offered and not taken stays offered with its payload unchanged, on both streams.
+   * - ``input_payload_known``
+     - The source never offers an unknown beat.
+   * - ``register_no_wait``
+     - PREADY is high in every access phase outside the line table window, except in the first cycle after
+       reset.
+   * - ``line_two_waits``
+     - Every access to the line table window, refused and unmapped ones included, sees exactly two wait
+       states.
+   * - ``apb_error_in_access``
+     - PSLVERR is low outside access phases.
+   * - ``apb_read_known``
+     - PRDATA and PSLVERR are known at a completed read below the page windows. Page words are undefined until
+       written, so their reads are checked by the model instead.
+   * - ``apb_master_stable``
+     - The testbench's own APB master holds a transfer steady until PREADY.
+
+A test ends by waiting until every expected sample has left, waiting 20 more cycles for the counters to
+settle, reading every register once against the model, and checking that no firing is left half sent and that
+at least one output sample was checked. It prints ``TEST PASSED`` only when no check, assertion or watchdog has
+failed.
+
+Checking
+--------
+
+Reference model
+~~~~~~~~~~~~~~~
+
+The model ``cfi_das_model`` holds the shadow registers, the active set and the commit rules, the ingest's
+framing check, both geometry pages with a record of the bytes written since power-up, the pages in use, the
+counters and interrupt status. A firing's expected samples are computed when its last beat is accepted, from
+the record and the page contents at that point, by the arithmetic of the interface chapter (stepped line
+values, half-width reciprocal, exact squares and the rounded root, interpolation, phase, the quadrant step and
+18 CORDIC iterations, window weight, sum, gain correction, shift, rounding and saturation).
+
+Counters, STATUS[5:2] and IRQ_STATUS may lag their port event by up to eight edges. A read of one of them
+passes when it matches the model's value at some lag from 0 to 8. CONTROL, STATUS[1:0], the shadows and every
+other register are compared exactly. The interrupt pins are checked against the masked status with the same
+lag. A page word never written since power-up matches any read, and a firing that reads one is reported.
+
+Input ready
+~~~~~~~~~~~
+
+Within a firing ``s_axis_tready_o`` must be high. The rule covers every edge from the one after the edge that
+accepts a firing start up to the one that accepts its last beat or drops it, and also the beats of a firing
+dropped for its first line. It holds in every test, whatever the configuration and the output ready. The
+throughput tests with R ≤ W add a second rule: TREADY is high on every edge from the first beat of the run to
+the last, whether a beat is offered or not.
+
+Tests
+-----
+
+Every test of ``dv/das/tests.list`` runs from a fixed seed with assertions on, and
+``make test TESTS=das_`` runs them all in the simulator. The tests use ``tb_das`` and carry the checks of the
+previous section, so the Checks column adds only what the test checks beyond them. The last column names the
+finding of the design review for which the review lists the test.
+
+.. list-table:: Flow and data
+   :header-rows: 1
+   :widths: 22 34 32 12
+
+   * - Test
+     - Drives
+     - Checks
+     - Finding
+   * - ``das_smoke``, ``das_smoke_two_pass``
+     - Three firings at C = 8, N_in = 64, M = 2, N_out = 16, and at C = 40 with both channel slots
+     - Three firings out, FIRINGS_DONE = 3, FIRINGS_DROPPED = 0, DONE set
+     -
+   * - ``das_random_1`` to ``_3``, ``das_random_larger``
+     - Rounds of a random legal set (W and R up to 1,024, or 4,096 in ``_larger``) on alternating pages, each
+       committed while enabled so that it applies at a firing start. Each round loads its page with a random
+       geometry kind, window and first line, and sends one to three firings of random data and group bits,
+       now and then cut short, with a first line past the table or followed by stray beats. A register
+       process alongside reads every register, writes IRQ_ENABLE, clears IRQ_STATUS bits, writes ID, STATUS
+       and unmapped offsets, and reads written page words.
+     - FIRINGS_DONE and FIRINGS_DROPPED equal the test's own counts, every complete firing out
+     -
+   * - ``das_random_backpressure``, ``das_random_gaps``
+     - As above with output ready at 50 %, long stalls and 20 % input gaps, or 60 % input gaps
+     - As above
+     -
+
+.. list-table:: Framing, enable and reset
+   :header-rows: 1
+   :widths: 22 34 32 12
+
+   * - Test
+     - Drives
+     - Checks
+     - Finding
+   * - ``das_framing_cut_short``
+     - Firings cut short after 1, W/2 and W - 1 beats, each cut by the next firing start (C = 8, N_in = 64)
+     - Firings out, FIRINGS_DONE, FIRINGS_DROPPED and STRAY_BEATS exact, DROPPED set
+     -
+   * - ``das_framing_stray_after``
+     - 5, 1 and W + 3 stray beats after complete firings
+     - As above, and the firings before them are output
+     -
+   * - ``das_framing_stray_before_first``, ``das_framing_stray_disabled``
+     - Beats while disabled, a whole firing while disabled, beats after ENABLE and before the first firing
+       start, and part of a firing after ENABLE is cleared
+     - Every such beat stray
+     -
+   * - ``das_framing_first_line``
+     - Firings with L + M above 512, one with L + M = 512, and stray beats between them
+     - The first kind dropped with its beats not stray, the second output
+     -
+   * - ``das_framing_start_in_dropped``
+     - Firings dropped for their first line and cut after W/3, 1 and W - 1 beats by a new firing start, one of
+       them by another firing dropped for its first line
+     - The drop counted once, the firing started among the discarded beats output
+     -
+   * - ``das_framing_all``
+     - The cases above at random, 14 firings, 60 % output ready and 30 % input gaps
+     - As above
+     -
+   * - ``das_disable``, ``das_disable_backpressure``
+     - ENABLE cleared in mid-firing with two complete firings in the pipeline and the output held, on the edge
+       that accepts a firing start, on the edge that accepts a last beat, one edge before a last beat, and
+       cleared and set again while firings drain
+     - Complete firings output and the partial one dropped, STATUS[5] high while they drain, STOPPED set once
+       drained and not when ENABLE returns in time, FIRINGS_DONE and FIRINGS_DROPPED exact
+     -
+   * - ``das_reset``
+     - Reset with nothing in flight, with a firing open and firings in the pipeline, and with the output held
+       and the pipeline full, each followed by an APB read and a beat in the first cycle after reset
+     - The read without a wait state, the beat taken as stray, every register at its reset value, firings
+       after the reset output from the pages loaded before it
+     -
+   * - ``das_reset_held``
+     - A CONTROL write and a SAMPLES read whose setup phase falls in reset and whose access phase is held across
+       its end
+     - Exactly one wait state, no PSLVERR, the write takes effect and the read returns 2,048
+     -
+   * - ``das_smoke_random_init``, ``das_random_random_init``, ``das_reset_random_init``
+     - The smoke, random and reset tests from a random start state of the whole block
+     - As the tests they repeat
+     -
+
+.. list-table:: Configuration, pages and registers
+   :header-rows: 1
+   :widths: 22 34 32 12
+
+   * - Test
+     - Drives
+     - Checks
+     - Finding
+   * - ``das_commit_boundary``
+     - Five sets committed behind firings in flight, changing C (64, 8, 36, 16, 4), N_in, M and the page at
+       every step
+     - Every firing has the M·N_out samples of the set it started under
+     -
+   * - ``das_commit_refused``
+     - Every illegal kind alone (C of 0, 2, 30, 68 and 127, N_in of 0, 63 and 2,049, M of 0, 17 and 31, N_out
+       of 0, 15 and 2,049, ρ above 4.0, h_min of 0 and 0xFFF), committed while enabled with ENABLE cleared
+       in the same write and while disabled with ENABLE set in it, then the legal end of every rule
+     - PSLVERR, CONFIG set, CONTROL unchanged and the request not pending after each refusal, the old set
+       still in force, every legal end taken
+     -
+   * - ``das_commit_enable_commit``
+     - ENABLE and COMMIT set by one write while disabled
+     - The request pending until the first firing start, which applies it
+     -
+   * - ``das_commit_shadow_illegal``
+     - A shadow write that makes a pending request illegal, and one that keeps it legal
+     - The first request refused (pending cleared, CONFIG set, old set in force), the second applies with the
+       written value
+     -
+   * - ``das_commit_back_to_back``
+     - Two requests before a firing start, a COMMIT write on the edge of a firing start that applies an
+       earlier request, a shadow write on that edge, and ENABLE cleared with a request pending
+     - The shadows at the start apply, a new request pending after the race, the racing shadow write applies
+       only with the next commit, the request applies when ENABLE is cleared
+     -
+   * - ``das_pages_held``
+     - Page writes against the active set, a pending set and firings in flight with the output held, then
+       writes to the freed page every second edge as the output drains
+     - Writes refused with PSLVERR and PAGE while the page is in use, STATUS[4:3], the first write taken
+       exactly one or two edges after the last sample of the last firing holding the page
+     -
+   * - ``das_pages_drop``
+     - A firing on page 0 cut short by a start on page 1, with a page-0 write 0 to 3 edges after the drop, and
+       a firing dropped by clearing ENABLE followed by page writes
+     - The drop edge and the next refused, later edges taken
+     -
+   * - ``das_pages_windows``
+     - Random position, window and line table writes with random strobes on both pages while page 0 is in
+       use, read back, unmapped words of every window, and line table reads while firings fetch from the page
+     - Strobed bytes against the testbench's own image, two wait states on the line table and none elsewhere,
+       PSLVERR on the page in use and on unmapped words
+     -
+   * - ``das_registers_map``
+     - ID, reset values, every shadow bit written and read back with full and single-byte strobes, reserved
+       bits, writes to ID and STATUS, eleven unmapped offsets, address bits [1:0]
+     - Values against the register map, PSLVERR and zero data on unmapped offsets
+     -
+   * - ``das_registers_counters``
+     - Stray beats, complete, saturating and dropped firings, then IRQ_ENABLE and W1C, counter clears with
+       every strobe, a clear on the edge of a stray beat and one edge before it, and a W1C of DONE on the edge
+       that takes a firing's last sample
+     - Every counter exact, the pins following IRQ_STATUS and IRQ_ENABLE, the racing clear counting the beat,
+       DONE still set after the racing W1C
+     -
+
+The counters saturate at 0xFFFFFFFF, which no test reaches, so saturation is not checked.
+
+.. list-table:: Throughput, latency, accuracy and review findings
+   :header-rows: 1
+   :widths: 22 34 32 12
+
+   * - Test
+     - Drives
+     - Checks
+     - Finding
+   * - ``das_throughput_c16_n256_m4_d256``, ``_c64_n128_m4_d256``, ``_c4_n64_m1_d16``, ``_c36_n512_m8_d128``,
+       ``das_throughput_random_1``, ``_2``
+     - Back-to-back firings of one set with R ≤ W (R = W at P = 1 and P = 2, R < W at P = 1 and P = 2, random
+       sets with R < W), no gaps, output always ready
+     - No input stall cycle, TREADY high on every edge of the run, one output sample every P cycles within a
+       firing
+     -
+   * - ``das_throughput_random_stall``
+     - Six back-to-back firings of a random set with R > W
+     - At most R - W stall cycles between firing ends, and exactly R - W from the third firing on
+     -
+   * - ``das_throughput_reshape``
+     - Sets committed behind back-to-back firings, one of them lowering W below the R before it
+     - At most R_old - W_new stall cycles over the firings of each new set, none where W_new ≥ R_old
+     -
+   * - ``das_latency_small``, ``das_latency_large``
+     - A lone firing, twice, at C = 4, N_in = 64 and at C = 64, N_in = 2,048, M = 16
+     - At most 128 cycles from the edge that accepts the last beat to the edge that presents the first sample,
+       DONE and ``irq_done_o``
+     -
+   * - ``das_accuracy_*``
+     - One case firing of the NumPy generator each: straight, steered, phased and convex geometries, 16, 32
+       and 64 channels, M = 1, 4 and 16, ρ from 0.25 to 4, speckle, point targets, a masked and a rectangular
+       window case
+     - Every sample equal to the generator's bit-exact one and to the model's, error power at least 60 dB below
+       the double-precision output's power, and for point targets the envelope peak at the double-precision
+       line and depth with at least half its magnitude
+     -
+   * - ``das_finding1_convex_30``, ``das_finding1_phased_45``
+     - Lines at ±30° and 0° on a convex array whose elements span ±35°, and at ±45° and 0° on a phased array,
+       every channel carrying one constant, ρ = 0
+     - No blank depth sample on any line
+     - 1
+   * - ``das_finding1_case_convex30_points``, ``_phased45_points``
+     - The generator's point targets along a convex 30° line and a phased 45° line
+     - As the accuracy tests, so every point target imaged at its depth
+     - 1
+   * - ``das_finding2_lower_channels``
+     - Full-scale firings at C = 64 into both halves, then zero firings at C = 16 and C = 36 into the first
+       half, mask all ones
+     - Every sample of the zero firings exactly zero
+     - 2
+   * - ``das_finding2_first_after_reset``
+     - C = 4 as the first firing after reset from a random start state, with only channels 0 to 3 written, a
+       zero firing and two random ones
+     - Every sample of the zero firing exactly zero
+     - 2
+   * - ``das_finding3_equal_c64_n2048_m16_d1024``, ``das_finding3_equal_random``
+     - Back-to-back firings at R = W = 32,768, and at a random set with R = W
+     - As the throughput tests with R ≤ W
+     - 3
+   * - ``das_finding3_over_by_4``, ``_two_pass``
+     - R = W + 4 at P = 1 (C = 8, N_in = 64, N_out = 132) and at P = 2 (C = 64, N_in = 64, M = 2, N_out = 257)
+     - Exactly 4 stall cycles a firing in the steady state
+     - 3
+   * - ``das_finding4_case_phased45_rho4``, ``das_finding4_case_linear_rho4``
+     - The generator's cases at ρ = 4
+     - As the accuracy tests
+     - 4
+   * - ``das_finding5_equal_p1``, ``das_finding5_equal_c32_n2048_m16_d1024``
+     - Back-to-back firings at P = 1 and R = W (1,024 and 16,384), output always ready
+     - No input stall, and no gap in the output within a firing
+     - 5
+
+The lines ``das_model_selftest`` and ``das_model_cases`` run the model's own benches, and ``das_chain`` and
+``das_chain_c64`` the chain test into the color-flow processor.
+
+Cover points
+------------
+
+The coverage collector samples the configuration of every firing the source builds, every counted event and
+commit from the model, every arranged race, input gaps and output stalls, every output sample and every APB
+access. In Verilator the cover groups are read from the coverage database.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Group
+     - Bins
+   * - Configuration
+     - C 4, 8 to 32, 36 to 60, 64. P 1 and 2. N_in 64, 65 to 2,047, 2,048. M 1, 2 to 15, 16. N_out 16, 17 to
+       1,023, 1,024 to 2,048. R below, equal to and above W. ρ 0, below 0.25, 1.0, above 1.0, 4.0. Shift 0,
+       1 to 14, 15. Page 0 and 1. Mask full or partial. Geometry linear, steered, phased, convex, random.
+       Window rectangular, Hann, Hamming, Tukey, triangular, random. P crossed with the R-W relation and with
+       the page.
+   * - Events
+     - Complete, cut short, first line past the table, dropped by ENABLE, stray, commit while disabled, commit
+       at a firing start, commit refused, page write refused, saturated sample, stopped
+   * - Races
+     - Shadow write at a commit, COMMIT write at a firing start, COMMIT write behind a pending one, ENABLE and
+       COMMIT in one write, ENABLE cleared at a firing start and at a last beat, counter clear on a stray
+       beat, page write at a drop, W1C at a status event, shadow write making a request illegal, line table
+       read during a fetch
+   * - Flow
+     - Input gap 0, 1 to 3, 4 or more cycles. Output stall 0, 1 to 3, 4 to 63, 64 or more cycles.
+   * - Output
+     - A saturated sample or not, a zero sample or not
+   * - Register port
+     - Reads and writes of control, shadow, counter, position, window, line table and unmapped offsets, and
+       refused control, position, window and line table writes
+   * - Reset
+     - Idle, firing open, output busy, access in the first cycle after reset, access held across reset
+
+The race bins are sampled when a test arranges the race, not when the edges are seen to meet.
