@@ -162,13 +162,25 @@ module cfi_das_ctrl
   assign write = access && pwrite_i;
   assign read = access && !pwrite_i;
 
+  // PREADY comes from a flop, so no path runs from the port's inputs to it. The hold is loaded with
+  // the address of the setup phase and kept to the second cycle of a line table access.
+  logic hold_q;
+  logic hold_d;
+
+  assign hold_d = (psel_i && !phase && paddr_i[LineSpanLsb])
+                  || (line_phase && (wait_q < WaitW'(LineWaitStates - 1)));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wait_q <= '0;
-    end else if (line_phase && !access) begin
-      wait_q <= wait_q + 1'b1;
+      hold_q <= 1'b0;
     end else begin
-      wait_q <= '0;
+      hold_q <= hold_d;
+      if (line_phase && !access) begin
+        wait_q <= wait_q + 1'b1;
+      end else begin
+        wait_q <= '0;
+      end
     end
   end
 
@@ -563,7 +575,7 @@ module cfi_das_ctrl
     end
   end
 
-  assign pready_o  = ready_q && !(line_phase && !access);
+  assign pready_o  = ready_q && !hold_q;
   assign prdata_o  = (read && mapped) ? read_data : '0;
   assign pslverr_o = access && (!mapped || refused);
 
@@ -591,11 +603,11 @@ module cfi_das_ctrl
 
   // line table window: one request in the second cycle, its answer in the third
   `CFI_ASSERT(LineWaitBound, wait_q <= WaitW'(LineWaitStates))
+  `CFI_ASSERT(ReadyEndsAccess, phase |-> pready_o == access)
   `CFI_ASSERT(LineRequestInAccess, line_req_o |-> line_phase && !access)
   `CFI_ASSERT(LineAckFollowsRequest, line_req_o |=> line_ack_i)
   `CFI_ASSERT(LineAckOnlyAfterRequest, line_ack_i |-> $past(line_req_o))
   `CFI_ASSERT(LineAckEndsAccess, line_ack_i |-> access && line_hit)
-  `CFI_ASSERT(LineReadDataKnown, line_ack_i && !pwrite_i |-> !$isunknown(line_rdata_i))
   `CFI_ASSERT(LineRequestKnown, line_req_o |-> !$isunknown(line_access_o))
   `CFI_ASSERT(LineWriteOnlyFreePage, line_req_o && pwrite_i |-> !page_in_use[line_page_q])
 

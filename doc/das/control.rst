@@ -23,8 +23,11 @@ APB slave
 ---------
 
 ``pready_o`` comes from a flop that is cleared by reset and set on the first clock edge after reset, so it is
-low in reset. Register and page accesses complete without a wait state. An access takes effect on the clock
-edge that ends its access phase, and an access phase held across the end of reset takes one wait state.
+low in reset. Register and page accesses complete without a wait state. For a line table access a second flop,
+loaded from ``paddr_i[15]`` in the setup phase and kept through the first access cycle, holds ``pready_o`` low
+for the two wait states, so no path runs from the port's inputs to ``pready_o``. An access takes effect on the
+clock edge that ends its access phase, and an access phase held across the end of reset takes one wait state
+more.
 
 Address bits 15 to 2 are registered in every cycle in which PSEL is high outside an access phase, which includes
 the setup phase and the wait state after reset, and the access phase decodes the registered word address. This
@@ -290,8 +293,9 @@ The unit checks the APB protocol at its port (PENABLE only with PSEL, setup foll
 and write data stable through the access and its wait states, PREADY high from the first edge after reset except
 in a line table access) and that its responses are known outside page reads. On the line port it checks that a
 request comes only in the second access cycle, that ``line_ack_i`` follows every request by exactly one cycle
-and comes at no other time, that the acknowledge ends the access, that read data are known, and that a request
-to write is never made for a page in use. It checks that ``commit_apply_i`` arrives only with a firing start
+and comes at no other time, that the acknowledge ends the access, and that a request to write is never made
+for a page in use. Read data of the line table are not checked for unknown values, because software may read
+words that were never written. It checks that ``commit_apply_i`` arrives only with a firing start
 while ``commit_pending_o`` and ENABLE are high, that every applied set and the active set pass the legality
 check and a refused one fails it, that a refused COMMIT write leaves ENABLE unchanged, that a firing start comes
 only while ENABLE is 1 and names the page of the set that the ingest captures, that no page count and no firing
