@@ -114,6 +114,8 @@ module cfi_das_top
       .firing_complete_i   (firing_complete),
       .firing_drop_i       (firing_drop),
       .firing_drop_page_i  (firing_drop_page),
+      .firing_cut_i        (firing_cut),
+      .firing_cut_page_i   (firing_cut_page),
       .stray_beat_i        (stray_beat),
       .firing_done_i       (firing_done),
       .firing_done_page_i  (firing_done_page),
