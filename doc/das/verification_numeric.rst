@@ -134,6 +134,10 @@ is imaged. A target is imaged when its own focal point is within 6 dB of the env
 over all lines and 6 depth samples either side. A target in the multiline scenes can peak on a neighbouring
 line, because the lines are closer than the lateral resolution, and the imaging rule allows for that.
 
+The blanking check is shown to work by running the flat array's aperture rule (a = X and r = Z) on the 45° and
+30° lines, with C = 64, M = 1 and 128 depth samples. The study requires some focal points to be blanked there,
+and finds 54 and 99 of 128 on the phased line at ρ = 1 and 2, and 90 and 117 of 128 on the convex line.
+
 The study also measures the read position of every channel below C at every focal point against the
 double-precision delay. Against the root of the stepped values X, Z and T, the worst error is 0.500·2^-16
 samples, within the 2^-17 that the chapter states (a larger error is a miss). Against a delay from exactly

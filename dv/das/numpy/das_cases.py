@@ -134,15 +134,15 @@ class Scene:
         page.window[:] = window
         return page
 
-    def entries(self, first_line):
-        """Line table words of lines first_line .. first_line + M - 1."""
+    def entries(self, first_line, flat_rule=False):
+        """Line table words of lines first_line .. first_line + M - 1; flat_rule sets a = X and r = Z on any line."""
         words = np.zeros((dm.ENTRIES, 12), dtype=np.int64)
         for m, (origin, direction, arc) in enumerate(self.line_params):
             p0 = origin + self.start * direction
             dp = self.step * direction
             t0 = self.transmit_time(p0[0], p0[1])
             ts = self.transmit_time(*(p0 + dp)) - t0
-            if self.kind in ("phased", "convex"):
+            if self.kind in ("phased", "convex") and not flat_rule:
                 a0, a_step = arc, 0.0
                 r0, r_step = self.start, self.step
             else:

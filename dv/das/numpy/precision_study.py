@@ -150,6 +150,23 @@ def main():
         verdict = "meets" if value <= TARGET_DB else "misses"
         print(f"  {name:34s} {value:7.1f} dB ({verdict} the target)")
 
+    # the flat array's aperture rule (a = X, r = Z) on the steered lines must show up as blanked focal points
+    print()
+    print("flat-array aperture rule on the 45 and 30 degree lines, C 64, M 1, 128 depth samples")
+    rng = np.random.default_rng(SEED)
+    for label, geometry, angle in GEOMETRIES[2:]:
+        for rho in (1.0, 2.0):
+            spec = dict(name=f"{label}_flat_rule", geometry=geometry, channels=64, lines=1, depth=128, rho=rho,
+                        angle=angle, samples=512, points=[(0, 16), (0, 64), (0, 112)])
+            case = dc.build(spec, rng)
+            case["page"].line = case["scene"].entries(0, flat_rule=True)
+            _, live = dm.reference(case["cfg"], case["page"], case["record"], 0)
+            blank = int((live == 0).sum())
+            print(f"  {label:10s} rho {rho:3.1f}: {blank} of {live.size} focal points blanked")
+            if blank == 0:
+                print(f"  MISS {label}: the blanking check does not see the flat-array rule")
+                misses += 1
+
     print()
     print(f"{misses} misses")
     return 1 if misses else 0
