@@ -92,7 +92,7 @@ the flag is never stale in the access phase of a CONTROL write, which an asserti
 
 On apply the shadow set is copied to the active set and pending clears. The copy takes the shadow value of the
 cycle before the edge, so a shadow write completing on the same edge lands after the copy. On refuse pending
-clears and IRQ_STATUS.CONFIG is set. A CONTROL write sets pending on its edge, after either of them.
+clears and IRQ_STATUS.CONFIG is set. A COMMIT write sets pending on its edge, after either of them.
 
 While ENABLE is 0 a request applies on the edge after it is written. Clearing ENABLE while a request is pending
 lets it apply on the next edge. A shadow write that completes on edge n while a request is pending lowers
