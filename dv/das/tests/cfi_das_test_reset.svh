@@ -76,6 +76,51 @@ class cfi_das_test_reset extends cfi_das_test_base;
     if (data !== 32'd2048) error($sformatf("SAMPLES read across reset %08h, 2048 expected", data));
   endtask
 
+  // Rounds of a random set and traffic, each ended by a reset at a random point: in a firing at the input,
+  // while firings are read, or with the output part way through a firing
+  task random_points();
+    cfi_das_tb_cfg random_cfg;
+    random_cfg = new();
+    random_cfg.max_beats = 512;
+    random_cfg.max_reads = 512;
+    for (int round = 0; round < arg("rounds", 6); round++) begin
+      cfi_das_cfg_t cfg;
+      int point;
+      if (!random_cfg.randomize()) error("reset: configuration randomize failed");
+      cfg = random_cfg.value();
+      load(cfg, cfi_das_tb_geometry_e'($urandom_range(GeometryLinear, GeometryConvex)));
+      env.start_with(cfg);
+      env.sink.ready_percent = $urandom_range(30, 100);
+      send_firings(cfg, $urandom_range(2, 4));
+      point = $urandom_range(0, 2);
+      case (point)
+        0: wait_position($urandom_range(1, cfi_das_tb_cfg::beats(cfg) - 1));
+        1: begin
+          wait_firings_complete(1);
+          env.wait_cycles($urandom_range(1, 40));
+        end
+        default: while (env.scoreboard.position == 0) env.wait_cycles(1);
+      endcase
+      env.coverage.sample_reset(point == 0 ? 1 : 2);
+      $display("reset: round %0d, %s, reset at point %0d on cycle %0d", round, cfi_das_tb_cfg::text(cfg), point,
+               env.cycle);
+      release_with_access(RegStatus);
+      env.check_registers();
+    end
+    cfg_after_reset();
+  endtask
+
+  // one firing of a fresh set after the last reset, so the test ends with output checked
+  task cfg_after_reset();
+    cfi_das_cfg_t cfg;
+    cfg = cfi_das_tb_cfg::fixed(8, 64, 2, 16);
+    env.sink.ready_percent = 100;
+    setup(cfg);
+    send_firings(cfg, 1);
+    env.wait_drained();
+    expect_counter(RegFiringsDone, 1, "firing after the last reset");
+  endtask
+
   task body();
     cfi_das_cfg_t cfg;
     int beats;
@@ -83,6 +128,10 @@ class cfi_das_test_reset extends cfi_das_test_base;
     if (!$value$plusargs("case=%s", name)) name = "all";
     if (name == "held") begin
       held();
+      return;
+    end
+    if (name == "random") begin
+      random_points();
       return;
     end
     cfg = cfi_das_tb_cfg::fixed(arg("channels", 16), arg("samples", 128), arg("lines", 4), arg("depth", 64));
