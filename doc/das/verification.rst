@@ -205,10 +205,11 @@ finding of the design review for which the review lists the test.
      -
    * - ``das_disable``, ``das_disable_backpressure``
      - ENABLE cleared in mid-firing with two complete firings in the pipeline and the output held, on the edge
-       that accepts a firing start, on the edge that accepts a last beat, one edge before a last beat, and
-       cleared and set again while firings drain
+       that accepts a firing start, on the edge that accepts a last beat, one edge before a last beat, written
+       0 again while already 0, and cleared and set again while firings drain
      - Complete firings output and the partial one dropped, STATUS[5] high while they drain, STOPPED set once
-       drained and not when ENABLE returns in time, FIRINGS_DONE and FIRINGS_DROPPED exact
+       drained, not by a write of 0 while disabled and not when ENABLE returns in time, FIRINGS_DONE and
+       FIRINGS_DROPPED exact
      -
    * - ``das_reset``
      - Reset with nothing in flight, with a firing open and firings in the pipeline, and with the output held
@@ -251,9 +252,11 @@ finding of the design review for which the review lists the test.
      - The request pending until the first firing start, which applies it
      -
    * - ``das_commit_shadow_illegal``
-     - A shadow write that makes a pending request illegal, and one that keeps it legal
-     - The first request refused (pending cleared, CONFIG set, old set in force), the second applies with the
-       written value
+     - A shadow write that makes a pending request illegal, and one that keeps it legal with a firing start
+       in the cycle after it
+     - The first request refused (pending cleared, CONFIG set, old set in force). The firing start after the
+       second write takes the active set and leaves the request pending, and the next start applies it with
+       the written value
      -
    * - ``das_commit_back_to_back``
      - Two requests before a firing start, a COMMIT write on the edge of a firing start that applies an
@@ -271,6 +274,12 @@ finding of the design review for which the review lists the test.
      - A firing on page 0 cut short by a start on page 1, with a page-0 write 0 to 3 edges after the drop, and
        a firing dropped by clearing ENABLE followed by page writes
      - The drop edge and the next refused, later edges taken
+     -
+   * - ``das_pages_edges``
+     - A page write on the edge of the firing start that applies a request naming the page, and one on the
+       edge that takes the last sample of the last firing holding its page, the output driven a sample at a
+       time
+     - Both refused, a write two edges after the last sample taken
      -
    * - ``das_pages_windows``
      - Random position, window and line table writes with random strobes on both pages while page 0 is in
@@ -393,8 +402,9 @@ access. In Verilator the cover groups are read from the coverage database.
    * - Races
      - Shadow write at a commit, COMMIT write at a firing start, COMMIT write behind a pending one, ENABLE and
        COMMIT in one write, ENABLE cleared at a firing start and at a last beat, counter clear on a stray
-       beat, page write at a drop, W1C at a status event, shadow write making a request illegal, line table
-       read during a fetch
+       beat, page write at a firing start capturing the page, at the last output sample of its firing and at a
+       drop, W1C at a status event, shadow write making a request illegal, firing start in the cycle after a
+       shadow write, line table read during a fetch
    * - Flow
      - Input gap 0, 1 to 3, 4 or more cycles. Output stall 0, 1 to 3, 4 to 63, 64 or more cycles.
    * - Output

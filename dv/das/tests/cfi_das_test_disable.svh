@@ -30,6 +30,10 @@ class cfi_das_test_disable extends cfi_das_test_base;
     env.coverage.sample_event(EventStopped);
     env.write_reg(RegIrqStatus, 32'h3F);
 
+    // a write of 0 while ENABLE is already 0 does not report a stop
+    env.disable_block();
+    expect_irq(IrqStopped, 0, "ENABLE written 0 while already 0");
+
     // on the edge that accepts a firing start: the firing opens and is dropped
     env.enable();
     send_firings(cfg, 1);

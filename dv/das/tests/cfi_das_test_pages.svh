@@ -196,6 +196,66 @@ class cfi_das_test_pages extends cfi_das_test_base;
     for (int n = 0; n < 40; n++) env.read(cfi_das_tb_env::line_addr(n % 2, n % 12), data);
   endtask
 
+  // Page writes on the edge of a firing start that captures the page, and on the edge that takes the last
+  // sample of the last firing holding it, are refused; the edge after the last sample is free.
+  task edges();
+    cfi_das_cfg_t first_set;
+    cfi_das_cfg_t second_set;
+    bit slverr;
+    int total;
+    first_set = cfi_das_tb_cfg::fixed(8, 64, 2, 16, 0);
+    second_set = cfi_das_tb_cfg::fixed(4, 64, 1, 24, 1);
+    load(first_set);
+    load(second_set, GeometryPhased, 3);
+    env.start_with(first_set);
+    send_firings(first_set, 1);
+    env.wait_drained();
+
+    // a request for page 1 pending, and a page 1 write on the edge of the start that applies it
+    env.program_cfg(second_set);
+    env.commit();
+    env.coverage.sample_race(RacePageAtCapture);
+    race_firing_start(second_set, 3, 0, cfi_das_tb_env::window_addr(1, 7), 32'h1_0000, slverr);
+    if (slverr !== 1'b1) error("edges: page write on the edge of the start capturing its page taken");
+    env.wait_drained();
+
+    // one firing on page 1 left to drain sample by sample, then back to page 0
+    env.sink.manual = 1;
+    env.out_vif.tready <= 1'b0;
+    send_firings(second_set, 1, 3);
+    env.wait_stream_idle();
+    env.program_cfg(first_set);
+    env.commit();
+    send_firings(first_set, 1);
+    env.wait_stream_idle();
+    total = cfi_das_tb_cfg::outputs(second_set);
+    env.wait_cycles(1);
+    while (!(env.out_vif.tvalid === 1'b1 && env.scoreboard.position == total - 1 &&
+             env.scoreboard.firings_seen == 2)) begin
+      env.out_vif.tready <= 1'b1;
+      env.wait_cycles(1);
+      env.out_vif.tready <= 1'b0;
+      env.wait_cycles(1);
+    end
+    env.wait_cycles(4);
+    env.coverage.sample_race(RacePageAtLastOutput);
+    fork
+      env.write(cfi_das_tb_env::window_addr(1, 8), 32'h1_0000, 4'hF, slverr);
+      begin
+        env.wait_cycles(1);
+        env.out_vif.tready <= 1'b1;
+        env.wait_cycles(1);
+        env.out_vif.tready <= 1'b0;
+      end
+    join
+    if (slverr !== 1'b1) error("edges: page write on the edge of the last sample of its firing taken");
+    env.write(cfi_das_tb_env::window_addr(1, 8), 32'h1_0000, 4'hF, slverr);
+    if (slverr !== 1'b0) error("edges: page write two edges after the last sample of its firing refused");
+    env.out_vif.tready <= 1'b1;
+    env.sink.manual = 0;
+    env.wait_drained();
+  endtask
+
   task body();
     string name;
     if (!$value$plusargs("case=%s", name)) name = "held";
@@ -204,6 +264,7 @@ class cfi_das_test_pages extends cfi_das_test_base;
       "held": held();
       "drop": drop();
       "windows": windows();
+      "edges": edges();
       default: error($sformatf("pages: no case %s", name));
     endcase
   endtask
