@@ -37,6 +37,7 @@ module cfi_ecf_jac_angle #(
   localparam int unsigned AngleW = 28;
   localparam int unsigned HalfAngleW = 29;
   localparam int unsigned HalfProdW = AngleW + MantW + 1;
+  localparam int unsigned MantLowW = MantW / 2;
   localparam int unsigned AngleFrac = 26;
   localparam int unsigned HalfShift = 3 * AngleFrac / 2 - RotFrac;
   localparam logic signed [RotW-1:0] One = RotW'(1) <<< RotFrac;
@@ -100,14 +101,23 @@ module cfi_ecf_jac_angle #(
   logic [MantW-1:0] half_mant;
   logic signed [ExpW-1:0] half_exp;
 
-  // stages 28 and 29, half angle
+  // stages 28 and 29, half angle, each product in two partial products of the low and high half of w
   logic out_valid_q;
   logic [TagW-1:0] out_tag_q;
   logic out_identity_q;
   logic out_long_q;
-  logic [HalfProdW-1:0] cos_half_q;
-  logic signed [HalfProdW-1:0] sin_re_half_q;
-  logic signed [HalfProdW-1:0] sin_im_half_q;
+  logic [HalfProdW-1:0] cos_low_q;
+  logic [HalfProdW-1:0] cos_high_q;
+  logic signed [HalfProdW-1:0] sin_re_low_q;
+  logic signed [HalfProdW-1:0] sin_re_high_q;
+  logic signed [HalfProdW-1:0] sin_im_low_q;
+  logic signed [HalfProdW-1:0] sin_im_high_q;
+  logic [HalfProdW-1:0] cos_half;
+  logic signed [HalfProdW-1:0] sin_re_half;
+  logic signed [HalfProdW-1:0] sin_im_half;
+  logic [HalfProdW-1:0] cos_base;
+  logic [HalfProdW-1:0] mant_low;
+  logic [HalfProdW-1:0] mant_high;
 
   logic [HalfW-1:0] radius_half;
   logic [HalfW-1:0] shift_less;
@@ -304,23 +314,34 @@ module cfi_ecf_jac_angle #(
     end
   end
 
-  // stage 28, (1 + cos 2θ)·w and sin 2θ·w, the result shifts by 12 + k2 with k2 = 13 or 14
+  // Stage 28, (1 + cos 2θ)·w and sin 2θ·w, the result shifts by 12 + k2 with k2 = 13 or 14. A whole
+  // product of 28 x 26 bits does not fit the stage, so each is taken as the partial products of the low and
+  // the high half of w, which stage 29 adds before the rounding.
+  assign cos_base = (HalfProdW'(1) << AngleFrac) + HalfProdW'(cos2_hold_q[RsqrtLatency-1]);
+  assign mant_low = HalfProdW'(half_mant[MantLowW-1:0]);
+  assign mant_high = HalfProdW'(half_mant[MantW-1:MantLowW]);
+
   always_ff @(posedge clk_i) begin
     if (half_valid) begin
       out_tag_q <= tag_half_q[RsqrtLatency-1];
       out_identity_q <= identity_half_q[RsqrtLatency-1];
       out_long_q <= half_exp == -ExpW'(MantW + 14);
-      cos_half_q <= ((HalfProdW'(1) << AngleFrac) + HalfProdW'(cos2_hold_q[RsqrtLatency-1]))
-          * HalfProdW'(half_mant);
-      sin_re_half_q <= HalfProdW'(sin2_re_hold_q[RsqrtLatency-1]) * $signed(HalfProdW'(half_mant));
-      sin_im_half_q <= HalfProdW'(sin2_im_hold_q[RsqrtLatency-1]) * $signed(HalfProdW'(half_mant));
+      cos_low_q <= cos_base * mant_low;
+      cos_high_q <= cos_base * mant_high;
+      sin_re_low_q <= HalfProdW'(sin2_re_hold_q[RsqrtLatency-1]) * $signed(mant_low);
+      sin_re_high_q <= HalfProdW'(sin2_re_hold_q[RsqrtLatency-1]) * $signed(mant_high);
+      sin_im_low_q <= HalfProdW'(sin2_im_hold_q[RsqrtLatency-1]) * $signed(mant_low);
+      sin_im_high_q <= HalfProdW'(sin2_im_hold_q[RsqrtLatency-1]) * $signed(mant_high);
     end
   end
 
-  // stage 29, rounding to s1.27
-  assign cos_long = out_long_q ? cos_half_q >> (HalfShift + 13) : cos_half_q >> (HalfShift + 12);
-  assign sin_re_long = out_long_q ? sin_re_half_q >>> (HalfShift + 13) : sin_re_half_q >>> (HalfShift + 12);
-  assign sin_im_long = out_long_q ? sin_im_half_q >>> (HalfShift + 13) : sin_im_half_q >>> (HalfShift + 12);
+  // stage 29, sums of the partial products and rounding to s1.27
+  assign cos_half = (cos_high_q << MantLowW) + cos_low_q;
+  assign sin_re_half = (sin_re_high_q <<< MantLowW) + sin_re_low_q;
+  assign sin_im_half = (sin_im_high_q <<< MantLowW) + sin_im_low_q;
+  assign cos_long = out_long_q ? cos_half >> (HalfShift + 13) : cos_half >> (HalfShift + 12);
+  assign sin_re_long = out_long_q ? sin_re_half >>> (HalfShift + 13) : sin_re_half >>> (HalfShift + 12);
+  assign sin_im_long = out_long_q ? sin_im_half >>> (HalfShift + 13) : sin_im_half >>> (HalfShift + 12);
 
   always_ff @(posedge clk_i) begin
     if (out_valid_q) begin
