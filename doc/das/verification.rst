@@ -377,6 +377,95 @@ The counters saturate at 0xFFFFFFFF, which no test reaches, so saturation is not
 The lines ``das_model_selftest`` and ``das_model_cases`` run the model's own benches, and ``das_chain`` and
 ``das_chain_c64`` the chain test into the color-flow processor.
 
+Results
+-------
+
+The figures below were measured by ``make test TESTS=das_`` on the block as committed with this test plan,
+where all 86 lines of ``dv/das/tests.list`` passed. Each test prints its figure in its log.
+
+.. list-table:: Throughput, output unstalled
+   :header-rows: 1
+   :widths: 40 12 12 6 30
+
+   * - Set (C, N_in, M, N_out)
+     - W
+     - R
+     - P
+     - Input stall cycles
+   * - 64, 2,048, 16, 1,024
+     - 32,768
+     - 32,768
+     - 2
+     - 0 over 3 firings
+   * - 32, 2,048, 16, 1,024
+     - 16,384
+     - 16,384
+     - 1
+     - 0 over 3 firings
+   * - 16, 256, 4, 256 and 8, 512, 2, 512
+     - 1,024
+     - 1,024
+     - 1
+     - 0 over 3 firings each
+   * - 64, 128, 4, 256
+     - 2,048
+     - 2,048
+     - 2
+     - 0 over 3 firings
+   * - 36, 512, 8, 128
+     - 4,608
+     - 2,048
+     - 2
+     - 0 over 3 firings
+   * - 24, 300, 3, 100 and 4, 64, 1, 16
+     - 1,800 and 64
+     - 300 and 16
+     - 1
+     - 0
+   * - Seven random sets with R ≤ W, three of them R = W
+     -
+     -
+     - 1, 2
+     - 0
+   * - 8, 64, 1, 132
+     - 128
+     - 132
+     - 1
+     - 4 a firing from the third on
+   * - 64, 64, 2, 257
+     - 1,024
+     - 1,028
+     - 2
+     - 4 a firing from the third on
+   * - Two random sets with R > W
+     -
+     -
+     - 1
+     - R - W (2,231 and 3,181) a firing from the third on
+
+With R ≤ W the output sent one sample every P cycles within every firing. In ``das_throughput_reshape`` a
+commit from R = 1,024 to W = 256 stalled the input 768 cycles once, which is R_old - W_new, and the other
+commits none.
+
+.. list-table:: Latency and accuracy
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Measurement
+     - Result
+   * - Last beat in to first sample out, beamforming side idle
+     - 53 cycles at C = 4, N_in = 64, 54 at C = 36, N_in = 256, M = 4 and at C = 64, N_in = 2,048, M = 16
+       (bound 128)
+   * - Error power against the double-precision beamformer, 11 cases
+     - -70.8 dB (convex 30° point targets) to -80.4 dB, -74.0 and -73.6 dB at ρ = 4 (target -60 dB), every
+       sample bit-exact
+   * - Point targets of the three point-target cases
+     - 12 of 12 peak at the double-precision line and depth
+   * - Blank depth samples on convex 30° and phased 45° lines
+     - 0 of 288 each
+   * - Nonzero samples of zero firings over stale channels (C lowered to 16 and 36, C = 4 first after reset)
+     - 0
+
 Cover points
 ------------
 

@@ -126,7 +126,7 @@ class cfi_das_test_throughput extends cfi_das_test_base;
     edges = env.ready_check.whole_run_edges - checked_before;
     env.wait_drained();
 
-    $display("throughput: C=%0d N_in=%0d M=%0d N_out=%0d W=%0d R=%0d P=%0d: %0d firings in %0d cycles, %0d input stall cycles, %0d stated",
+    $display("throughput: C=%0d N_in=%0d M=%0d N_out=%0d W=%0d R=%0d P=%0d: %0d firings, %0d cycles from the first beat to the last sample, %0d input stall cycles, at most %0d",
              cfg.channels, cfg.samples, cfg.lines, cfg.depth, cfi_das_tb_cfg::beats(cfg),
              cfi_das_tb_cfg::reads(cfg), cfi_das_tb_cfg::passes(cfg), count, env.cycle - start, stalls,
              count * cfi_das_tb_timing::stall_of(cfg));
