@@ -155,8 +155,8 @@ finding of the design review for which the review lists the test.
      - Three firings at C = 8, N_in = 64, M = 2, N_out = 16, and at C = 40 with both channel slots
      - Three firings out, FIRINGS_DONE = 3, FIRINGS_DROPPED = 0, DONE set
      -
-   * - ``das_random_1`` to ``_3``, ``das_random_larger``
-     - Rounds of a random legal set (W and R up to 1,024, or 4,096 in ``_larger``) on alternating pages, each
+   * - ``das_random_1`` to ``_6``, ``das_random_larger``
+     - Rounds of a random legal set (W and R up to 1,024, 2,048 in ``_4`` and 4,096 in ``_larger``) on alternating pages, each
        committed while enabled so that it applies at a firing start. Each round loads its page with a random
        geometry kind, window and first line, and sends one to three firings of random data and group bits,
        now and then cut short, with a first line past the table or followed by stray beats. A register
@@ -199,8 +199,9 @@ finding of the design review for which the review lists the test.
        them by another firing dropped for its first line
      - The drop counted once, the firing started among the discarded beats output
      -
-   * - ``das_framing_all``
-     - The cases above at random, 14 firings, 60 % output ready and 30 % input gaps
+   * - ``das_framing_all``, ``_2``
+     - The cases above at random, 14 firings with 60 % output ready and 30 % input gaps, and 20 firings at
+       C = 36 with 50 % output ready
      - As above
      -
    * - ``das_disable``, ``das_disable_backpressure``
@@ -219,10 +220,19 @@ finding of the design review for which the review lists the test.
      -
    * - ``das_reset_held``
      - A CONTROL write and a SAMPLES read whose setup phase falls in reset and whose access phase is held across
-       its end
-     - Exactly one wait state, no PSLVERR, the write takes effect and the read returns 2,048
+       its end, then a LINES write and a DEPTH read whose access phase begins before a reset that falls
+       between two edges, held through it
+     - Exactly one wait state after the release, no PSLVERR, the writes take effect and the reads return the
+       reset values
      -
-   * - ``das_smoke_random_init``, ``das_random_random_init``, ``das_reset_random_init``
+   * - ``das_reset_random``, ``_backpressure``
+     - Rounds of a random set and traffic, each ended by a reset in a firing at the input, while firings are
+       read, or part way through a firing on the output, followed by an APB read and a beat in the first cycle
+       after it (``_backpressure`` with input gaps and output stalls)
+     - As ``das_reset``, and a firing of a fresh set output after the last reset
+     -
+   * - ``das_smoke_random_init``, ``das_random_random_init``, ``das_random_7_random_init``,
+       ``das_reset_random_init``, ``das_reset_random_random_init``
      - The smoke, random and reset tests from a random start state of the whole block
      - As the tests they repeat
      -
@@ -311,13 +321,13 @@ The counters saturate at 0xFFFFFFFF, which no test reaches, so saturation is not
      - Checks
      - Finding
    * - ``das_throughput_c16_n256_m4_d256``, ``_c64_n128_m4_d256``, ``_c4_n64_m1_d16``, ``_c36_n512_m8_d128``,
-       ``das_throughput_random_1``, ``_2``
+       ``_c24_n300_m3_d100``, ``das_throughput_random_1`` to ``_4``
      - Back-to-back firings of one set with R ≤ W (R = W at P = 1 and P = 2, R < W at P = 1 and P = 2, random
        sets with R < W), no gaps, output always ready
      - No input stall cycle, TREADY high on every edge of the run, one output sample every P cycles within a
        firing
      -
-   * - ``das_throughput_random_stall``
+   * - ``das_throughput_random_stall``, ``_2``
      - Six back-to-back firings of a random set with R > W
      - At most R - W stall cycles between firing ends, and exactly R - W from the third firing on
      -
@@ -325,8 +335,9 @@ The counters saturate at 0xFFFFFFFF, which no test reaches, so saturation is not
      - Sets committed behind back-to-back firings, one of them lowering W below the R before it
      - At most R_old - W_new stall cycles over the firings of each new set, none where W_new ≥ R_old
      -
-   * - ``das_latency_small``, ``das_latency_large``
-     - A lone firing, twice, at C = 4, N_in = 64 and at C = 64, N_in = 2,048, M = 16
+   * - ``das_latency_small``, ``das_latency_two_pass``, ``das_latency_large``
+     - A lone firing, twice, at C = 4, N_in = 64, at C = 36, N_in = 256, M = 4 and at C = 64, N_in = 2,048,
+       M = 16
      - At most 128 cycles from the edge that accepts the last beat to the edge that presents the first sample,
        DONE and ``irq_done_o``
      -
@@ -357,8 +368,8 @@ The counters saturate at 0xFFFFFFFF, which no test reaches, so saturation is not
        zero firing and two random ones
      - Every sample of the zero firing exactly zero
      - 2
-   * - ``das_finding3_equal_c64_n2048_m16_d1024``, ``das_finding3_equal_random``
-     - Back-to-back firings at R = W = 32,768, and at a random set with R = W
+   * - ``das_finding3_equal_c64_n2048_m16_d1024``, ``das_finding3_equal_random`` to ``_3``
+     - Back-to-back firings at R = W = 32,768, and at three random sets with R = W
      - As the throughput tests with R ≤ W
      - 3
    * - ``das_finding3_over_by_4``, ``_two_pass``

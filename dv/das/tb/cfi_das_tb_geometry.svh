@@ -26,14 +26,11 @@ class cfi_das_tb_page;
   // line table words by entry * 16 + field
   logic [31:0] words[int];
 
-  // channels whose positions are written, the rest stay as they were
-  int positions_written;
   cfi_das_tb_geometry_e kind;
   cfi_das_tb_window_e window_kind;
   string label;
 
   function new();
-    positions_written = ChannelsMax;
     kind = GeometryLinear;
     window_kind = WindowHann;
   endfunction

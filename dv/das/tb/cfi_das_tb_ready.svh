@@ -1,4 +1,5 @@
-// s_axis_tready_o within firings, from the model's state before each edge, and whole_run a throughput run
+// s_axis_tready_o within firings, from the model's state before each edge, and on every edge of a run that
+// must not stall
 class cfi_das_tb_ready_check;
 
   cfi_das_model model;

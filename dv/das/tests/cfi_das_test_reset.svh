@@ -18,14 +18,18 @@ class cfi_das_test_reset extends cfi_das_test_base;
 
   // An access whose setup phase falls in reset, held in its access phase across the release. PREADY rises
   // on the first edge at which reset is high, so exactly one wait state follows the release.
-  task access_across_reset(bit write, int offset, logic [31:0] wdata, output logic [31:0] rdata);
+  // With started set, the access phase begins out of reset and reset falls inside it, between two edges.
+  task access_across_reset(bit write, int offset, logic [31:0] wdata, output logic [31:0] rdata,
+                           input bit started = 0);
     virtual cfi_das_apb_if vif;
     int waits;
     bit slverr;
     vif = env.apb_vif;
-    env.clock_vif.rst_n <= 1'b0;
-    env.driver.flush();
-    env.wait_cycles(4);
+    if (!started) begin
+      env.clock_vif.rst_n <= 1'b0;
+      env.driver.flush();
+      env.wait_cycles(4);
+    end
     env.apb.lock.get();
     vif.psel <= 1'b1;
     vif.penable <= 1'b0;
@@ -36,7 +40,12 @@ class cfi_das_test_reset extends cfi_das_test_base;
     vif.pprot <= 3'd0;
     env.wait_cycles(1);
     vif.penable <= 1'b1;
-    env.wait_cycles(3);
+    if (started) begin
+      #0.7;
+      env.clock_vif.rst_n = 1'b0;
+      env.driver.flush();
+      env.wait_cycles(4);
+    end else env.wait_cycles(3);
     env.clock_vif.rst_n <= 1'b1;
     waits = 0;
     forever begin
@@ -74,6 +83,17 @@ class cfi_das_test_reset extends cfi_das_test_base;
     if (env.scoreboard.firings_seen != 1) error("no firing out after ENABLE written across reset");
     access_across_reset(1'b0, RegSamples, '0, data);
     if (data !== 32'd2048) error($sformatf("SAMPLES read across reset %08h, 2048 expected", data));
+
+    // access phases begun before the reset and held through it
+    access_across_reset(1'b1, RegLines, 32'd3, data, 1'b1);
+    env.read(RegLines, data);
+    if (data !== 32'd3) error($sformatf("LINES %08h after a write held through reset, 3 expected", data));
+    access_across_reset(1'b0, RegDepth, '0, data, 1'b1);
+    if (data !== 32'd1024) error($sformatf("DEPTH read held through reset %08h, 1024 expected", data));
+    env.program_cfg(cfg);
+    env.commit();
+    env.enable();
+    send_firings(cfg, 1);
   endtask
 
   // Rounds of a random set and traffic, each ended by a reset at a random point: in a firing at the input,
