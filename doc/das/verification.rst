@@ -385,8 +385,9 @@ The counters saturate at 0xFFFFFFFF, which no test reaches, so saturation is not
      - No input stall, and no gap in the output within a firing
      - 5
 
-The lines ``das_model_selftest`` and ``das_model_cases`` run the model's own benches, and ``das_chain`` and
-``das_chain_c64`` the chain test into the color-flow processor.
+The lines ``das_model_selftest`` and ``das_model_cases`` run the model's own benches, ``das_lane_unit``,
+``_2`` and ``_random_init`` the lane's unit testbench, and ``das_chain`` and ``das_chain_c64`` the chain test
+into the color-flow processor.
 
 Results
 -------
