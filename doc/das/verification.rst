@@ -385,9 +385,28 @@ The counters saturate at 0xFFFFFFFF, which no test reaches, so saturation is not
      - No input stall, and no gap in the output within a firing
      - 5
 
-The lines ``das_model_selftest`` and ``das_model_cases`` run the model's own benches, ``das_lane_unit``,
-``_2`` and ``_random_init`` the lane's unit testbench, and ``das_chain`` and ``das_chain_c64`` the chain test
-into the color-flow processor.
+The lines ``das_model_selftest`` and ``das_model_cases`` run the model's own benches, ``das_header`` compares
+the software register header with the package, ``das_lane_unit``, ``_2`` and ``_random_init`` run the lane's
+unit testbench, and ``das_chain`` and ``das_chain_c64`` the chain test into the color-flow processor.
+
+Lane and chain testbenches
+--------------------------
+
+The lane has a testbench of its own (``tb_das_lane``). Lanes 0 and 31 share the issue and write buses and hold
+their own element positions for both pages and slots. The testbench fills both halves of the channel buffers,
+with writes to the other quads in between, and issues random and extreme focal points: flat arrays straight
+and steered to 20°, phased lines to 45°, convex lines to 30°, elements far off the line and points at the
+corners of the coordinate range. Each output is compared bit for bit, LaneLatency cycles after its issue, with
+the integer arithmetic of the interface chapter written again in the testbench, and the read position of the
+delay stage must lie within 2^-16 samples of the double-precision delay. A channel that is masked, outside its
+aperture or outside its record must give exactly zero, also when its buffer words were never written or the
+lane starts from a random state. Two cases put the reader's last issue and the writer's first write of a half,
+and the writer's last write and the reader's first issue, on the closest edges that the latency match allows.
+
+The chain test (``tb_das_chain``) connects the beamformer's output stream to the color-flow processor's input.
+Every beat between the blocks is checked against the beamformer model, and the model's beat is what the
+color-flow model receives, so the color-flow records written to memory are checked against the two models in
+series.
 
 Results
 -------
