@@ -7,6 +7,7 @@ class cfi_das_test_random extends cfi_das_test_base;
   int sent_by_round[$];
   int good_firings;
   int dropped_firings;
+  bit groups[$];
 
   function cfi_das_cfg_t draw();
     cfi_das_cfg_t cfg;
@@ -114,8 +115,10 @@ class cfi_das_test_random extends cfi_das_test_base;
                           1'b0);
           dropped_firings++;
         end else begin
-          env.send_firing(cfg, first, cfi_das_tb_data_e'($urandom_range(DataRandom, DataImpulse)),
-                          1'($urandom_range(0, 1)));
+          bit group;
+          group = 1'($urandom_range(0, 1));
+          env.send_firing(cfg, first, cfi_das_tb_data_e'($urandom_range(DataRandom, DataImpulse)), group);
+          groups.push_back(group);
           good++;
           if (choice < faults) send_stray($urandom_range(1, 6));
         end
@@ -128,6 +131,7 @@ class cfi_das_test_random extends cfi_das_test_base;
 
     // a firing cut short at the very end is only dropped by the next start
     env.send_firing(last_cfg, last_first, DataRandom, 1'b0);
+    groups.push_back(1'b0);
     good_firings++;
     env.wait_drained();
     traffic_done = 1;
@@ -135,6 +139,10 @@ class cfi_das_test_random extends cfi_das_test_base;
     if (env.scoreboard.firings_seen != good_firings)
       error($sformatf("random: %0d firings out, %0d complete firings sent", env.scoreboard.firings_seen,
                       good_firings));
+    foreach (groups[i])
+      if (i < env.scoreboard.groups.size() && env.scoreboard.groups[i] !== groups[i])
+        error($sformatf("random: firing %0d out with group bit %b, sent with %b", i, env.scoreboard.groups[i],
+                        groups[i]));
     expect_counter(RegFiringsDone, good_firings, "random");
     expect_counter(RegFiringsDropped, dropped_firings, "random");
     $display("random: %0d rounds, %0d firings out, %0d dropped", rounds, good_firings, dropped_firings);
