@@ -2,7 +2,10 @@
 
 module cfi_das_output
   import cfi_das_pkg::*;
-(
+#(
+    parameter int unsigned Depth = OutQueueDepth,
+    parameter int unsigned Loop  = CreditLoop
+) (
     input  logic                            clk_i,
     input  logic                            rst_ni,
     input  logic                            valid_i,
@@ -19,12 +22,13 @@ module cfi_das_output
 );
 
   localparam int unsigned EntryW = $bits(cfi_das_sample_t);
-  localparam int unsigned QueueAddrW = $clog2(OutQueueDepth);
-  localparam int unsigned PrefetchDepth = 3;
+  localparam int unsigned QueueAddrW = $clog2(Depth);
+  localparam int unsigned CountW = $clog2(Depth + 1);
+  localparam int unsigned PrefetchDepth = 4;
   localparam int unsigned PrefetchCountW = $clog2(PrefetchDepth + 1);
 
   function automatic logic [QueueAddrW-1:0] next_addr(logic [QueueAddrW-1:0] addr);
-    if (addr == QueueAddrW'(OutQueueDepth - 1)) begin
+    if (addr == QueueAddrW'(Depth - 1)) begin
       return '0;
     end
     return addr + 1'b1;
@@ -33,7 +37,7 @@ module cfi_das_output
   // queue memory
   logic [QueueAddrW-1:0] write_addr_q;
   logic [QueueAddrW-1:0] read_addr_q;
-  logic [OutQueueCountW-1:0] stored_q;
+  logic [CountW-1:0] stored_q;
   logic read_pending_q;
   logic read;
   logic [EntryW-1:0] read_data;
@@ -60,13 +64,13 @@ module cfi_das_output
       if (read) begin
         read_addr_q <= next_addr(read_addr_q);
       end
-      stored_q <= stored_q + OutQueueCountW'(valid_i) - OutQueueCountW'(read);
+      stored_q <= stored_q + CountW'(valid_i) - CountW'(read);
       read_pending_q <= read;
     end
   end
 
   cfi_sram_1r1w #(
-      .Depth(OutQueueDepth),
+      .Depth(Depth),
       .Width(EntryW)
   ) u_queue (
       .clk_i       (clk_i),
@@ -151,12 +155,12 @@ module cfi_das_output
   assign saturated_o = taken && saturated_q;
 
   // occupancy, every sample that holds a credit between the queue input and the port
-  logic [OutQueueCountW:0] occupancy;
+  logic [CountW:0] occupancy;
   logic in_open_q;
   logic out_open_q;
 
-  assign occupancy = (OutQueueCountW + 1)'(stored_q) + (OutQueueCountW + 1)'(read_pending_q)
-                   + (OutQueueCountW + 1)'(prefetch_count) + (OutQueueCountW + 1)'(valid_q);
+  assign occupancy = (CountW + 1)'(stored_q) + (CountW + 1)'(read_pending_q)
+                   + (CountW + 1)'(prefetch_count) + (CountW + 1)'(valid_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -175,12 +179,11 @@ module cfi_das_output
   logic unused_prefetch;
   assign unused_prefetch = prefetch_full;
 
-  `CFI_ASSERT(QueueCoversCreditLoop, OutQueueDepth >= CreditLoop)
-  `CFI_ASSERT(QueueCountFits, OutQueueDepth < (1 << OutQueueCountW))
+  `CFI_ASSERT(QueueCoversCreditLoop, Depth >= Loop)
   `CFI_ASSERT_KNOWN(QueueValidKnown, valid_i)
   `CFI_ASSERT(QueueSampleKnown, valid_i |-> !$isunknown(sample_i))
-  `CFI_ASSERT(QueueNoOverflow, valid_i |-> occupancy < (OutQueueCountW + 1)'(OutQueueDepth))
-  `CFI_ASSERT(QueueStoredInRange, 32'(stored_q) <= OutQueueDepth)
+  `CFI_ASSERT(QueueNoOverflow, valid_i |-> occupancy < (CountW + 1)'(Depth))
+  `CFI_ASSERT(QueueStoredInRange, 32'(stored_q) <= Depth)
   `CFI_ASSERT(QueuePrefetchRoom, read_pending_q |-> !prefetch_full || prefetch_pop)
   `CFI_ASSERT(QueueFirstOpens, valid_i && sample_i.first |-> !in_open_q)
   `CFI_ASSERT(QueueInsideFiring, valid_i && !sample_i.first |-> in_open_q)
@@ -197,9 +200,51 @@ module cfi_das_output
               m_axis_tvalid_o && m_axis_tuser_o[TuserGroupBit] |-> m_axis_tuser_o[TuserFiringBit])
   `CFI_ASSERT(OutputCreditAfterTaken, credit_o |-> $past(taken))
 
+`ifdef FORMAL
+  // the queue and port rules in the one-expression form that the proof flow reads
+  logic hold_q;
+  logic [$bits(cfi_das_iq_t)+TuserOutW:0] held_payload_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_q <= 1'b0;
+    end else begin
+      hold_q <= valid_q && !m_axis_tready_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    held_payload_q <= {data_q, user_q, last_q};
+  end
+
+  FormalNoOverflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (!valid_i || (occupancy < (CountW + 1)'(Depth))));
+  FormalStoredInRange :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (32'(stored_q) <= Depth));
+  FormalPrefetchRoom :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (!read_pending_q || !prefetch_full || prefetch_pop));
+  FormalFirstOpens :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (!(valid_i && sample_i.first) || !in_open_q));
+  FormalInsideFiring :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (!(valid_i && !sample_i.first) || in_open_q));
+  FormalPortFirstOpens :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (!(taken && m_axis_tuser_o[TuserFiringBit]) || !out_open_q));
+  FormalPortInsideFiring :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (!(taken && !m_axis_tuser_o[TuserFiringBit]) || out_open_q));
+  FormalPortHold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (!hold_q || (valid_q && ({data_q, user_q, last_q} == held_payload_q))));
+`endif
+
   `CFI_COVER(OutputBackpressure, m_axis_tvalid_o && !m_axis_tready_i)
   `CFI_COVER(OutputPrefetchFull, prefetch_full)
   `CFI_COVER(OutputSaturated, saturated_o)
-  `CFI_COVER(OutputQueueDeep, 32'(occupancy) >= CreditLoop)
+  `CFI_COVER(OutputQueueDeep, 32'(occupancy) >= Loop)
 
 endmodule

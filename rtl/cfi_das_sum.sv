@@ -2,7 +2,9 @@
 
 module cfi_das_sum
   import cfi_das_pkg::*;
-(
+#(
+    parameter int unsigned TagDelay = LaneLatency
+) (
     input  logic                          clk_i,
     input  logic                          rst_ni,
     input  cfi_das_tag_t                  tag_i,
@@ -51,28 +53,28 @@ module cfi_das_sum
   } mark_t;
 
   // tag delay to the lane outputs
-  cfi_das_tag_t tag_line_q[LaneLatency];
-  logic [LaneLatency-1:0] tag_valid_q;
+  cfi_das_tag_t tag_line_q[TagDelay];
+  logic [TagDelay-1:0] tag_valid_q;
   cfi_das_tag_t lane_tag;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tag_valid_q <= '0;
     end else begin
-      tag_valid_q <= {tag_valid_q[LaneLatency-2:0], tag_i.valid};
+      tag_valid_q <= {tag_valid_q[TagDelay-2:0], tag_i.valid};
     end
   end
 
   always_ff @(posedge clk_i) begin
     tag_line_q[0] <= tag_i;
-    for (int stage = 1; stage < LaneLatency; stage++) begin
+    for (int stage = 1; stage < TagDelay; stage++) begin
       tag_line_q[stage] <= tag_line_q[stage-1];
     end
   end
 
   always_comb begin
-    lane_tag = tag_line_q[LaneLatency-1];
-    lane_tag.valid = tag_valid_q[LaneLatency-1];
+    lane_tag = tag_line_q[TagDelay-1];
+    lane_tag.valid = tag_valid_q[TagDelay-1];
   end
 
   // adder tree, one level a stage
@@ -264,7 +266,7 @@ module cfi_das_sum
   assign sample_o = sample_q;
 
   logic unused_tag;
-  assign unused_tag = ^{tag_line_q[LaneLatency-1].valid, tree_tag_q[TreeLevels-1].valid};
+  assign unused_tag = ^{tag_line_q[TagDelay-1].valid, tree_tag_q[TreeLevels-1].valid};
 
   // pairing rules
   `CFI_ASSERT_KNOWN(SumTagValidKnown, tag_i.valid)
@@ -276,5 +278,18 @@ module cfi_das_sum
   `CFI_ASSERT(SumPairComplete, partial_tag.valid && pair_second |-> held_valid_q)
   `CFI_ASSERT(SumLaneKnown, partial_tag.valid |-> !$isunknown({partial_re_q, partial_im_q}))
   `CFI_ASSERT(SumOutKnown, valid_o |-> !$isunknown(sample_o))
+
+`ifdef FORMAL
+  // the pairing rules in the one-expression form that the proof flow reads
+  FormalSlotOnlyPaired :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (!tag_i.valid || tag_i.paired || !tag_i.slot));
+  FormalPairComplete :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (!(partial_tag.valid && pair_second) || held_valid_q));
+  FormalPairAdjacent :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (!held_valid_q || (partial_tag.valid && pair_second)));
+`endif
 
 endmodule
