@@ -164,6 +164,13 @@ finding of the design review for which the review lists the test.
        and unmapped offsets, and reads written page words.
      - FIRINGS_DONE and FIRINGS_DROPPED equal the test's own counts, every complete firing out
      -
+   * - ``das_extreme_1`` to ``_3``
+     - Rounds of a random set with ρ of 0 or 4.0, α of 0 or its largest value, h_min at either end, every
+       shift, and pages at the ends of their ranges: coordinates at the corners of s11.16, steps at the ends
+       of s3.28 so that stepped values wrap, random windows. Half of the lines place channel 0's read position
+       in its record at k = 0. Full-scale or random data.
+     - Through the model
+     -
    * - ``das_random_backpressure``, ``das_random_gaps``
      - As above with output ready at 50 %, long stalls and 20 % input gaps, or 60 % input gaps
      - As above

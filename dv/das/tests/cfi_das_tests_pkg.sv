@@ -16,6 +16,7 @@ package cfi_das_tests_pkg;
   `include "cfi_das_test_latency.svh"
   `include "cfi_das_test_findings.svh"
   `include "cfi_das_test_accuracy.svh"
+  `include "cfi_das_test_extreme.svh"
 
   function automatic cfi_das_test_base create(string name);
     cfi_das_test_smoke smoke;
@@ -30,6 +31,7 @@ package cfi_das_tests_pkg;
     cfi_das_test_latency latency;
     cfi_das_test_findings findings;
     cfi_das_test_accuracy accuracy;
+    cfi_das_test_extreme extreme;
     case (name)
       "smoke": begin
         smoke = new();
@@ -78,6 +80,10 @@ package cfi_das_tests_pkg;
       "accuracy": begin
         accuracy = new();
         return accuracy;
+      end
+      "extreme": begin
+        extreme = new();
+        return extreme;
       end
       default: return null;
     endcase
