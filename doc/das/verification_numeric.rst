@@ -167,7 +167,8 @@ Cases
 -----
 
 ``make das-cases`` runs ``dv/das/numpy/das_cases.py`` with the fixed seed 2029 and writes the cases to
-``dv/das/tests/cases/`` with the list ``das_cases.list``, whose first line is the count. The files are generated
+``dv/das/tests/cases/`` with the list ``das_cases.list``, which holds the line ``generated das-cases``, the
+number of cases and one file name a line. The files are generated
 and are committed with their generator. They take 1.3 MB. The error column is the bit-exact output against the
 double-precision output, as ``make das-cases`` prints it.
 

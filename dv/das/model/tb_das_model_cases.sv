@@ -112,7 +112,7 @@ module tb_das_model_cases;
     if (fd == 0) begin
       fail({"no case list in ", folder});
       count = 0;
-    end else if ($fscanf(fd, "%d", count) != 1 || count == 0) begin
+    end else if ($fscanf(fd, "generated %s %d", name, count) != 2 || count == 0) begin
       fail("empty case list");
       count = 0;
     end

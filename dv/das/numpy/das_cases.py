@@ -376,7 +376,7 @@ def main():
             print(f"  MISS {spec['name']}: {text}")
             failures += 1
     with open(os.path.join(CASE_DIR, "das_cases.list"), "w") as f:
-        f.write(f"{len(names)}\n" + "".join(f"{name}\n" for name in names))
+        f.write(f"generated das-cases\n{len(names)}\n" + "".join(f"{name}\n" for name in names))
     print(f"{len(CASES)} cases written, {failures} misses")
     return 1 if failures else 0
 
