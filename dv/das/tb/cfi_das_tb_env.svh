@@ -21,6 +21,7 @@ class cfi_das_tb_env;
   longint watchdog_limit;
   longint drain_limit;
   longint last_access_cycle;
+  int undefined_seen;
   int reads_checked;
   int writes_checked;
   int pin_checks;
@@ -241,6 +242,12 @@ class cfi_das_tb_env;
         if (out_vif.tlast === 1'b1) done_cycles.push_back(cycle);
       end
       model.end_edge();
+
+      // a firing that reads page words never written has no defined output, so a test must not send one
+      if (model.undefined_firings > undefined_seen) begin
+        error("a firing read page words that were never written, so its samples are not checked");
+        undefined_seen = model.undefined_firings;
+      end
 
       // flow measurements
       if (in_vif.tvalid === 1'b1 && in_vif.tready !== 1'b1) in_stalls++;
