@@ -295,8 +295,8 @@ Assertions
 Timing and resources
 --------------------
 
-Every stage holds at most one carry-propagate addition of up to 57 bits, one multiplier of at most 14 x 21
-bits, one subtraction followed by a select, or two CORDIC iterations. ``make synth-das-units UNITS=cfi_das_lane`` synthesizes the
+Every stage holds at most one carry-propagate addition of up to 57 bits, one multiplier no larger than
+17 x 17 or 14 x 21 bits, one subtraction followed by a select, or two CORDIC iterations. ``make synth-das-units UNITS=cfi_das_lane`` synthesizes the
 lane alone at the slow corner with the block's 2,778 ps clock, and the block's synthesis chapter gives the
 cell count, area and worst slack it reported. The lane holds about 5,400 flops, of which the root stages
 and the lines that carry the phase inputs, τ, the weight and the flags take the most.
