@@ -41,8 +41,9 @@ same in the simulator and in Verilator.
        short after any beat. It also sends stray beats. The data is random words, small values, zeros, full
        scale, tones with a phase per channel, or one impulse per channel.
    * - Stream driver
-     - Drives ``s_axis`` with optional random gaps of one to four cycles and drops its queue at reset. Beside
-       the port it marks each firing's own first and last beat for the monitor.
+     - Drives ``s_axis`` with optional random gaps of one to four cycles. It drops its queue at reset and when
+       a test clears ENABLE, and withdraws a beat on offer only in reset. Beside the port it marks each
+       firing's own first and last beat for the monitor.
    * - Sink
      - Drives ``m_axis_tready_i`` high at a set percentage of cycles, with optional stalls of up to 200 cycles,
        a hold to fill the pipeline, and a manual mode in which the test drives it.
@@ -174,6 +175,12 @@ finding of the design review for which the review lists the test.
    * - ``das_random_backpressure``, ``das_random_gaps``
      - As above with output ready at 50 %, long stalls and 20 % input gaps, or 60 % input gaps
      - As above
+     -
+   * - ``das_random_disable``, ``_2``
+     - As above, and in 40 % or 60 % of the rounds ENABLE is cleared at a random point of the round's traffic
+       and the pipeline drained before the next round sets it again
+     - Every firing out through the model, and the counters through the model's reads, since a drop by ENABLE
+       can fall on any firing
      -
 
 .. list-table:: Framing, enable and reset

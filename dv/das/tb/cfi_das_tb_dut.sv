@@ -1,5 +1,6 @@
 module cfi_das_tb_dut
   import cfi_das_pkg::*;
+  import cfi_das_tb_pkg::*;
 (
   input logic clk,
   cfi_das_clock_if clock_if,
@@ -47,61 +48,65 @@ module cfi_das_tb_dut
   assert property (@(posedge clk) !rst_n |->
                    in_if.tready === 1'b0 && out_if.tvalid === 1'b0 && apb_if.pready === 1'b0 &&
                    apb_if.irq_done === 1'b0 && apb_if.irq_error === 1'b0 && apb_if.pslverr === 1'b0)
-  else $error("port active in reset");
+  else cfi_das_tb_report::error($sformatf("port active in reset"));
 
   outputs_known :
   assert property (@(posedge clk) disable iff (!rst_n)
                    !$isunknown({in_if.tready, out_if.tvalid, apb_if.pready, apb_if.pslverr,
                                 apb_if.irq_done, apb_if.irq_error}))
-  else $error("control output unknown");
+  else cfi_das_tb_report::error($sformatf("control output unknown"));
 
   output_payload_known :
   assert property (@(posedge clk) disable iff (!rst_n)
                    out_if.tvalid |-> !$isunknown({out_if.tdata, out_if.tuser, out_if.tlast}))
-  else $error("m_axis payload unknown while valid");
+  else cfi_das_tb_report::error($sformatf("m_axis payload unknown while valid"));
 
   // both streams: a beat offered stays, unchanged, until it is taken
   output_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
                    out_if.tvalid && !out_if.tready |=>
                    out_if.tvalid && $stable({out_if.tdata, out_if.tuser, out_if.tlast}))
-  else $error("m_axis beat withdrawn or changed before it was taken");
+  else cfi_das_tb_report::error($sformatf("m_axis beat withdrawn or changed before it was taken"));
 
   input_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
                    in_if.tvalid && !in_if.tready |=> in_if.tvalid && $stable({in_if.tdata, in_if.tuser}))
-  else $error("s_axis beat withdrawn or changed before it was taken");
+  else cfi_das_tb_report::error($sformatf("s_axis beat withdrawn or changed before it was taken"));
 
   input_payload_known :
   assert property (@(posedge clk) disable iff (!rst_n) in_if.tvalid |-> !$isunknown({in_if.tdata, in_if.tuser}))
-  else $error("s_axis payload unknown while valid");
+  else cfi_das_tb_report::error($sformatf("s_axis payload unknown while valid"));
 
   // apb: register accesses without a wait state out of reset, the line table window with exactly two
   register_no_wait :
   assert property (@(posedge clk) rst_n && $past(rst_n) && access_phase && !line_access |-> apb_if.pready)
-  else $error("PREADY low in a register access phase out of reset, address %04h", apb_if.paddr);
+  else
+    cfi_das_tb_report::error($sformatf("PREADY low in a register access phase out of reset, address %04h",
+                                       apb_if.paddr));
 
   line_two_waits :
   assert property (@(posedge clk) disable iff (!rst_n)
                    $rose(access_phase) && line_access && $past(rst_n) |->
                    !apb_if.pready ##1 !apb_if.pready ##1 apb_if.pready)
-  else $error("line table access at %04h without exactly two wait states", apb_if.paddr);
+  else
+    cfi_das_tb_report::error($sformatf("line table access at %04h without exactly two wait states",
+                                       apb_if.paddr));
 
   apb_error_in_access :
   assert property (@(posedge clk) disable iff (!rst_n) !access_phase |-> !apb_if.pslverr)
-  else $error("PSLVERR high outside an access phase");
+  else cfi_das_tb_report::error($sformatf("PSLVERR high outside an access phase"));
 
   // page contents are undefined until written, so only the register block must read known
   apb_read_known :
   assert property (@(posedge clk) disable iff (!rst_n)
                    access_phase && apb_if.pready && !apb_if.pwrite && apb_if.paddr < RegPositionBase |->
                    !$isunknown({apb_if.prdata, apb_if.pslverr}))
-  else $error("PRDATA unknown at a completed read of %04h", apb_if.paddr);
+  else cfi_das_tb_report::error($sformatf("PRDATA unknown at a completed read of %04h", apb_if.paddr));
 
   apb_master_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
                    access_phase && !apb_if.pready |=>
                    access_phase && $stable({apb_if.paddr, apb_if.pwrite, apb_if.pwdata, apb_if.pstrb}))
-  else $error("APB master changed a transfer before PREADY");
+  else cfi_das_tb_report::error($sformatf("APB master changed a transfer before PREADY"));
 
 endmodule

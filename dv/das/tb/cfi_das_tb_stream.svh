@@ -147,7 +147,7 @@ class cfi_das_tb_driver;
     return pending == 0;
   endfunction
 
-  // drops what is queued and the beat in flight, used with reset
+  // drops what is queued, and the beat on offer once it is taken or a reset withdraws it
   function void flush();
     cfi_das_tb_item item;
     while (queue.try_get(item)) pending--;
@@ -165,6 +165,7 @@ class cfi_das_tb_driver;
       queue.get(item);
       flush_request = 0;
       foreach (item.beats[index]) begin
+        bit taken;
         if (gap_percent > 0 && $urandom_range(0, 99) < gap_percent) begin
           vif.tvalid <= 1'b0;
           repeat ($urandom_range(1, gap_max)) @(posedge vif.clk);
@@ -175,14 +176,20 @@ class cfi_das_tb_driver;
         vif.mark_last <= item.beats[index].last;
         vif.tdata <= item.beats[index].tdata;
         vif.tuser <= item.beats[index].tuser;
+
+        // a beat on offer is withdrawn only by a reset, as the stream rules allow
+        taken = 0;
         forever begin
           @(posedge vif.clk);
-          if (flush_request) break;
-          if (vif.rst_n === 1'b1 && vif.tready === 1'b1) break;
+          if (flush_request && vif.rst_n !== 1'b1) break;
+          if (vif.rst_n === 1'b1 && vif.tready === 1'b1) begin
+            taken = 1;
+            break;
+          end
         end
-        if (flush_request) break;
-        accepted++;
+        if (taken) accepted++;
         vif.tvalid <= 1'b0;
+        if (flush_request) break;
       end
       vif.tvalid <= 1'b0;
       flush_request = 0;

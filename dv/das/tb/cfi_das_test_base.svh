@@ -41,7 +41,8 @@ virtual class cfi_das_test_base;
 
   // waits until the model has taken a number of beats of the open firing
   task wait_position(int beats);
-    while (!(cfi_das_tb_view::receiving(env.model) && cfi_das_tb_view::position(env.model) >= beats)) env.wait_cycles(1);
+    while (!(cfi_das_tb_view::receiving(env.model) && cfi_das_tb_view::position(env.model) >= beats))
+      env.wait_cycles(1);
   endtask
 
   // firings whose last beat the input has taken since the last reset

@@ -229,7 +229,8 @@ class cfi_das_test_accuracy extends cfi_das_test_base;
           end
         end
       end
-      ideal = $sqrt(ideal_i[point_depth[p]*lines+point_line[p]] ** 2 + ideal_q[point_depth[p]*lines+point_line[p]] ** 2);
+      ideal = $sqrt(ideal_i[point_depth[p]*lines+point_line[p]] ** 2 +
+                    ideal_q[point_depth[p]*lines+point_line[p]] ** 2);
       $display("accuracy: %s point %0d at line %0d depth %0d: port peak at line %0d depth %0d, %.1f against %.1f",
                name, p, point_line[p], point_depth[p], best_line, best_depth, best, ideal);
       if (best_line != point_line[p] || best_depth != point_depth[p])

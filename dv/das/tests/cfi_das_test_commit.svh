@@ -189,7 +189,8 @@ class cfi_das_test_commit extends cfi_das_test_base;
     env.set_control(1'b1, 1'b1, slverr);
     env.wait_cycles(20);
     env.read(RegControl, data);
-    if (data[CtrlCommitBit] !== 1'b1) error($sformatf("enable and commit: CONTROL %08h, the request must wait", data));
+    if (data[CtrlCommitBit] !== 1'b1)
+      error($sformatf("enable and commit: CONTROL %08h, the request must wait", data));
     expect_status(StatusCommitBit, 1, "enable and commit before the first start");
     send_firings(second_set, 2, 50);
     env.wait_drained();

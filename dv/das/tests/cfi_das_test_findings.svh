@@ -104,7 +104,8 @@ class cfi_das_test_findings extends cfi_das_test_base;
     send_firings(cfg, 2);
     env.wait_drained();
     nonzero = 0;
-    foreach (env.scoreboard.kept[i]) if (env.scoreboard.kept_firings[i] == 0 && env.scoreboard.kept[i] != '0) nonzero++;
+    foreach (env.scoreboard.kept[i])
+      if (env.scoreboard.kept_firings[i] == 0 && env.scoreboard.kept[i] != '0) nonzero++;
     $display("finding 2: C = 4 first after reset, %0d nonzero samples of a zero record", nonzero);
     if (nonzero != 0) error($sformatf("finding 2: %0d samples of a zero record at C = 4 are not zero", nonzero));
     if (env.scoreboard.firings_seen != 3) error($sformatf("finding 2: %0d firings out, 3 expected",

@@ -4,7 +4,8 @@
 class cfi_das_test_random extends cfi_das_test_base;
 
   cfi_das_tb_cfg random_cfg;
-  int sent_by_round[$];
+  int cumulative[$];
+  bit exact;
   int good_firings;
   int dropped_firings;
   bit groups[$];
@@ -16,12 +17,10 @@ class cfi_das_test_random extends cfi_das_test_base;
     return cfg;
   endfunction
 
-  // good firings sent in rounds up to and including the given one
+  // firings out once the rounds up to and including the given one are out
   function int good_through(int round);
-    int total;
-    total = 0;
-    for (int r = 0; r <= round && r < sent_by_round.size(); r++) total += sent_by_round[r];
-    return total;
+    if (round < 0 || cumulative.size() == 0) return 0;
+    return cumulative[round < cumulative.size() ? round : cumulative.size() - 1];
   endfunction
 
   bit traffic_done;
@@ -61,10 +60,14 @@ class cfi_das_test_random extends cfi_das_test_base;
   task body();
     int rounds;
     int faults;
+    int disables;
+    bit enabled;
     cfi_das_cfg_t last_cfg;
     int last_first;
     rounds = arg("rounds", 6);
     faults = arg("faults", 15);
+    disables = arg("disables", 0);
+    exact = 1;
     random_cfg = new();
     random_cfg.max_beats = arg("max_beats", 1024);
     random_cfg.max_reads = arg("max_reads", 1024);
@@ -97,10 +100,9 @@ class cfi_das_test_random extends cfi_das_test_base;
       $display("random: round %0d %s, lines from %0d, %s", round, cfi_das_tb_cfg::text(cfg), first, page.label);
       env.load_for(cfg, page, first);
       env.program_cfg(cfg);
-      if (round == 0) begin
-        env.commit();
-        env.enable();
-      end else env.commit();
+      env.commit();
+      if (!enabled) env.enable();
+      enabled = 1;
 
       count = $urandom_range(1, 3);
       good = 0;
@@ -123,19 +125,38 @@ class cfi_das_test_random extends cfi_das_test_base;
           if (choice < faults) send_stray($urandom_range(1, 6));
         end
       end
-      sent_by_round.push_back(good);
+      cumulative.push_back(good_through(round - 1) + good);
       good_firings += good;
       last_cfg = cfg;
       last_first = first;
+
+      // ENABLE cleared at a random point of the round's traffic, which may drop a firing of any kind, so the
+      // end counts are left to the model
+      if ($urandom_range(0, 99) < disables) begin
+        env.wait_cycles($urandom_range(1, cfi_das_tb_cfg::beats(cfg) * count));
+        env.disable_block();
+        env.driver.flush();
+        env.wait_drained();
+        enabled = 0;
+        exact = 0;
+        foreach (cumulative[i])
+          if (cumulative[i] > env.scoreboard.firings_seen) cumulative[i] = env.scoreboard.firings_seen;
+      end
     end
 
     // a firing cut short at the very end is only dropped by the next start
+    if (!enabled) env.enable();
     env.send_firing(last_cfg, last_first, DataRandom, 1'b0);
     groups.push_back(1'b0);
     good_firings++;
     env.wait_drained();
     traffic_done = 1;
     env.wait_cycles(400);
+    if (!exact) begin
+      $display("random: ENABLE cleared in some rounds, %0d firings out, counters checked by the model only",
+               env.scoreboard.firings_seen);
+      return;
+    end
     if (env.scoreboard.firings_seen != good_firings)
       error($sformatf("random: %0d firings out, %0d complete firings sent", env.scoreboard.firings_seen,
                       good_firings));
