@@ -107,7 +107,7 @@ The DUT wrapper asserts on every edge:
 A test ends by waiting until every expected sample has left, waiting 20 more cycles for the counters to
 settle, reading every register once against the model, and checking that no firing is left half sent and that
 at least one output sample was checked. It prints ``TEST PASSED`` only when no check, assertion or watchdog has
-failed.
+failed, the wrapper's assertions included, and the simulator's exit code must be 0 as well.
 
 Checking
 --------
