@@ -157,7 +157,8 @@ finding of the design review for which the review lists the test.
      - Three firings out, FIRINGS_DONE = 3, FIRINGS_DROPPED = 0, DONE set
      -
    * - ``das_random_1`` to ``_6``, ``das_random_larger``
-     - Rounds of a random legal set (W and R up to 1,024, 2,048 in ``_4`` and 4,096 in ``_larger``) on alternating pages, each
+     - Rounds of a random legal set (W and R up to 1,024, 2,048 in ``_4`` and 4,096 in ``_larger``, C above 32
+       in every second round) on alternating pages, each
        committed while enabled so that it applies at a firing start. Each round loads its page with a random
        geometry kind, window and first line, and sends one to three firings of random data and group bits,
        now and then cut short, with a first line past the table or followed by stray beats. A register
@@ -171,6 +172,14 @@ finding of the design review for which the review lists the test.
        of s3.28 so that stepped values wrap, random windows. Half of the lines place channel 0's read position
        in its record at k = 0. Full-scale or random data.
      - Through the model
+     -
+   * - ``das_apod_sweep``, ``_random_window``
+     - Every element at the origin and every focal point at one spot, so each channel reads the middle of its
+       record on every issue, while the aperture range of 16 lines steps through the half-widths from 2^-4
+       samples to past the clamp (16,384 of them at C = 64 with a Hann window, and at C = 36 with a random
+       window and α = 1.46). Each channel carries a constant of its own.
+     - Through the model, with at least half the samples nonzero, so that the sum depends on the weight and
+       half-width reciprocal of every focal point
      -
    * - ``das_random_backpressure``, ``das_random_gaps``
      - As above with output ready at 50 %, long stalls and 20 % input gaps, or 60 % input gaps

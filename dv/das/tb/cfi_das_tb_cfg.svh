@@ -23,6 +23,7 @@ class cfi_das_tb_cfg;
   int unsigned max_beats = BeatsMax;
   int unsigned max_reads = 2 * LinesMax * DepthMax;
   int unsigned max_channels = ChannelsMax;
+  int unsigned min_channels = ChannelsMin;
   cfi_das_tb_relation_e relation = RelationAny;
 
   rand int unsigned quads_class;
@@ -48,6 +49,7 @@ class cfi_das_tb_cfg;
   // every product has factors of bounded range, so nothing wraps in a 32-bit solver
   constraint size_c {
     4 * quads <= max_channels;
+    4 * quads >= min_channels;
     quads * samples <= max_beats;
     lines * depth * (quads > 8 ? 2 : 1) <= max_reads;
     relation == RelationUnder -> lines * depth * (quads > 8 ? 2 : 1) < quads * samples;

@@ -90,6 +90,8 @@ class cfi_das_test_random extends cfi_das_test_base;
       // out, so the source drains first.
       env.wait_stream_idle();
       while (env.scoreboard.firings_seen < good_through(round - 2)) env.wait_cycles(16);
+      // every second round pairs the two channel slots, where the record allows it
+      random_cfg.min_channels = round % 2 == 1 && random_cfg.max_beats >= 9 * SamplesMin ? 36 : ChannelsMin;
       cfg = draw();
       cfg.page = 1'(round % 2);
       kind = cfi_das_tb_geometry_e'($urandom_range(GeometryLinear, GeometryRandom));

@@ -17,6 +17,7 @@ package cfi_das_tests_pkg;
   `include "cfi_das_test_findings.svh"
   `include "cfi_das_test_accuracy.svh"
   `include "cfi_das_test_extreme.svh"
+  `include "cfi_das_test_apod.svh"
 
   function automatic cfi_das_test_base create(string name);
     cfi_das_test_smoke smoke;
@@ -32,6 +33,7 @@ package cfi_das_tests_pkg;
     cfi_das_test_findings findings;
     cfi_das_test_accuracy accuracy;
     cfi_das_test_extreme extreme;
+    cfi_das_test_apod apod;
     case (name)
       "smoke": begin
         smoke = new();
@@ -84,6 +86,10 @@ package cfi_das_tests_pkg;
       "extreme": begin
         extreme = new();
         return extreme;
+      end
+      "apod": begin
+        apod = new();
+        return apod;
       end
       default: return null;
     endcase

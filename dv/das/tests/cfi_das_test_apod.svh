@@ -1,0 +1,73 @@
+// Every element at the origin and every focal point at one spot, so each channel reads the middle of its record
+// on every issue, while the aperture range steps through the half-widths from h_min to the clamp. The sum then
+// depends on the apodization weights alone: the window, the reciprocal of every half-width and the clamp.
+class cfi_das_test_apod extends cfi_das_test_base;
+
+  task body();
+    cfi_das_cfg_t cfg;
+    cfi_das_tb_page page;
+    cfi_das_tb_record record;
+    int entries[$];
+    int refused;
+    real middle;
+    cfg = cfi_das_tb_cfg::fixed(arg("channels", 64), arg("samples", 256), 16, arg("depth", 512));
+    cfg.rho = 0;
+    cfg.alpha = AlphaW'(arg("alpha", 16'h4000));
+    cfg.half_width_min = HalfWidthMin;
+    cfg.shift = 6;
+    middle = real'(cfg.samples) / 4.0;
+    page = new();
+    page.kind = GeometryRandom;
+    for (int c = 0; c < ChannelsMax; c++) begin
+      page.x[c] = '0;
+      page.z[c] = '0;
+      page.s[c] = cfi_das_tb_fixed::coord(real'(c % 2 ? 1 : -1) * $pow(2.0, cfi_das_tb_fixed::uniform(-5.0, 11.0)));
+    end
+    cfi_das_tb_geometry::windows(cfi_das_tb_window_e'(arg("window", WindowHann)), page);
+
+    // line m steps the range over its own span of powers of two, so the sixteen lines cover 2^-4 to 2^11
+    for (int m = 0; m < 16; m++) begin
+      logic [31:0] fields[LineFields];
+      real low;
+      real high;
+      low = $pow(2.0, real'(m) - 4.0);
+      high = $pow(2.0, real'(m) - 3.0);
+      fields[FieldX0] = '0;
+      fields[FieldZ0] = 32'(cfi_das_tb_fixed::coord(middle));
+      fields[FieldT0] = 32'(cfi_das_tb_fixed::coord(middle));
+      fields[FieldPsi0] = '0;
+      fields[FieldA0] = '0;
+      fields[FieldR0] = 32'(cfi_das_tb_fixed::coord(low));
+      fields[FieldSx] = '0;
+      fields[FieldSz] = '0;
+      fields[FieldTs] = '0;
+      fields[FieldPsiStep] = '0;
+      fields[FieldAs] = '0;
+      fields[FieldRs] = cfi_das_tb_fixed::step((high - low) / real'(cfg.depth) + cfi_das_tb_fixed::uniform(0.0, 1.0e-4));
+      page.set_line(m, fields);
+      entries.push_back(m);
+    end
+    env.load_page(0, page, ChannelsMax, entries, refused);
+    if (refused != 0) error("apod: page writes refused");
+    env.window_kind = page.window_kind;
+    env.start_with(cfg);
+
+    // each channel a constant of its own
+    repeat (arg("firings", 2)) begin
+      int values[ChannelsMax];
+      record = new(int'(cfg.channels), int'(cfg.samples));
+      foreach (values[c]) values[c] = $urandom_range(2000, 30000);
+      for (int n = 0; n < int'(cfg.samples); n++)
+        for (int c = 0; c < int'(cfg.channels); c++)
+          record.iq[n*int'(cfg.channels)+c] = {16'($urandom_range(0, 4000)), 16'(values[c])};
+      env.coverage.sample_cfg(cfg, GeometryRandom, page.window_kind);
+      env.send(cfi_das_tb_source::firing(record, 0, 1'b0));
+    end
+    env.wait_drained();
+    $display("apod: %0d samples over 16 lines of ranges 2^-4 to 2^12 samples, %0d nonzero", env.scoreboard.beats_seen,
+             env.scoreboard.nonzero_seen);
+    if (env.scoreboard.nonzero_seen < env.scoreboard.beats_seen / 2)
+      error("apod: fewer than half the samples carry a weight, so the sweep checks little");
+  endtask
+
+endclass
