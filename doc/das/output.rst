@@ -180,6 +180,11 @@ other sample without it. The harness counts the samples issued before it that ha
      - A paired watched sample taken after the credits ran out, and a watched sample that waited behind
        other samples with the port ready
 
+At the last run the prove task passed in about a minute, the progress task in eight minutes on a loaded
+machine, and the cover task reached both points by step 21. Two faults planted by hand fail the prove task
+with a trace from reset: reads that skip an address when a sample arrives in the same cycle (step 18) and a
+first marker taken from slot 1 of a pair only (step 13).
+
 The data is zero in this harness and the registers without reset start at zero, so the proof covers the
 order, the markers and the flow control, not the arithmetic, which the summation's own testbench and the
 top-level tests check against the interface's formula. Every property of the units is also a concurrent
