@@ -69,8 +69,12 @@ synth-ecf:
 	grep -E '^(unit|Endpoint)' $(ECF_SYNTH_OUT)/units.rpt
 	slack=$$(awk '$$1 == "worst" {print $$3; exit}' $(ECF_SYNTH_OUT)/timing.rpt); \
 	[ -n "$$slack" ] || { echo "no worst slack in $(ECF_SYNTH_OUT)/timing.rpt"; exit 1; }; \
+	estimate=$$(awk '$$1 == "estimate" {print $$3}' $(ECF_SYNTH_OUT)/estimate_slack.rpt); \
 	echo "worst setup slack $$slack ps, $$(grep -c '^Endpoint' $(ECF_SYNTH_OUT)/timing.rpt || true) failing endpoints listed"; \
-	if awk -v slack=$$slack 'BEGIN {exit !(slack < 0)}'; then echo "cfi_ecf_top misses the clock"; exit 1; fi
+	echo "worst setup slack by the estimate of layout $$estimate ps"; \
+	if awk -v slack=$$slack -v estimate=$$estimate \
+	  'BEGIN {exit !(slack < 0 || estimate !~ /^-?[0-9.]+$$/ || estimate < 0)}'; then \
+	  echo "cfi_ecf_top misses the clock"; exit 1; fi
 
 cases:
 	python3 dv/numpy/clutter_cases.py
