@@ -133,6 +133,9 @@ Input ready
 Within a firing ``s_axis_tready_o`` must be high. The rule covers every edge from the one after the edge that
 accepts a firing start up to the one that accepts its last beat or drops it, and also the beats of a firing
 dropped for its first line. It holds in every test, whatever the configuration and the output ready. The
+testbench checks the same rule a second time from the beats its source marked, without the model: from a
+firing start taken while ENABLE is 1 up to the firing's own last beat, the start that cuts it short, or ENABLE
+cleared. The
 throughput tests with R ≤ W add a second rule: TREADY is high on every edge from the first beat of the run to
 the last, whether a beat is offered or not.
 

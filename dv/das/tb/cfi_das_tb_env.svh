@@ -262,7 +262,7 @@ class cfi_das_tb_env;
         stall_run = 0;
       end
       sample_counts();
-      ready_check.arm();
+      ready_check.arm(in_taken, in_vif.mark_first === 1'b1, in_vif.mark_last === 1'b1);
     end
   endtask
 
@@ -432,8 +432,8 @@ class cfi_das_tb_env;
     $display("summary: %0d beats in, %0d samples out (%0d matched, %0d nonzero) in %0d firings, %0d saturated, %0d reads and %0d writes checked, %0d interrupt pin checks, %0d cycles",
              driver.accepted, scoreboard.beats_seen, scoreboard.beats_matched, scoreboard.nonzero_seen,
              scoreboard.firings_seen, scoreboard.saturated_seen, reads_checked, writes_checked, pin_checks, cycle);
-    $display("summary: input ready checked on %0d edges within firings and %0d edges of no-stall runs",
-             ready_check.within_edges, ready_check.whole_run_edges);
+    $display("summary: input ready checked on %0d edges within firings by the model, %0d by the marked beats, and %0d edges of no-stall runs",
+             ready_check.within_edges, ready_check.own_edges, ready_check.whole_run_edges);
   endfunction
 
   function void conclude();
