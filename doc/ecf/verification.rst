@@ -839,8 +839,13 @@ datapath.
 ``make mutants`` applies each fault to a copy of the repository and runs the row's test there. A fault is
 killed when the test fails, by a check, an assertion or the testbench watchdog. A wall-clock time-out, a copy
 that does not build and a line that can no longer be found are not kills, and the target fails while any
-fault is neither killed nor waived in ``dv/ecf/mutants/waivers.tsv``, which holds no waiver. The result of
-every row is in the target's output.
+fault is neither killed nor waived in ``dv/ecf/mutants/waivers.tsv``, which holds two waivers with their
+reasons (e24 and e31). The result of every row is in the target's output.
+
+The script leaves out the regions under ```ifndef SYNTHESIS`` but not those under ```ifdef FORMAL``. In release
+1.1 the line of the earlier e31, in the Rayleigh-Ritz angle engine, was rewritten, so that row left the table
+and one more was drawn. The new e31 lies in the corner turn's formal-only properties, which the simulator does
+not build. The corner turn's order proof ends in an error under it, and it is waived.
 
 .. list-table::
    :header-rows: 1
@@ -1001,6 +1006,11 @@ every row is in the target's output.
      - datapath
      - ``-`` to ``+``
      - ``ecf_framing_all``
+   * - e31
+     - Corner turn
+     - control
+     - ``==`` to ``!=``
+     - ``ecf_random_1``
 
 Coverage runs
 -------------
