@@ -1,14 +1,15 @@
 // reset alone, in mid-traffic, with accesses in the first cycle after it, and with an access held across it
 class cfi_das_test_reset extends cfi_das_test_base;
 
-  // an APB read and an input beat both in the first cycle after reset
-  task release_with_access(int offset);
+  // an APB access and an input beat both in the first cycle after reset
+  task release_with_access(int offset, bit write = 0);
     logic [31:0] data;
     env.reset_pulse(6);
     env.coverage.sample_reset(3);
     fork
       send_stray(1);
-      env.read(offset, data);
+      if (write) env.write_reg(offset, 32'h2A);
+      else env.read(offset, data);
     join
     if (env.apb.last_waits != 0) error($sformatf("access in the first cycle after reset: %0d wait states",
                                                  env.apb.last_waits));
@@ -124,7 +125,8 @@ class cfi_das_test_reset extends cfi_das_test_base;
       env.coverage.sample_reset(point == 0 ? 1 : 2);
       $display("reset: round %0d, %s, reset at point %0d on cycle %0d", round, cfi_das_tb_cfg::text(cfg), point,
                env.cycle);
-      release_with_access(RegStatus);
+      if (round % 2) release_with_access(RegIrqEnable, 1'b1);
+      else release_with_access(RegStatus);
       env.check_registers();
     end
     cfg_after_reset();
