@@ -253,8 +253,8 @@ finding of the design review for which the review lists the test.
      -
    * - ``das_reset_random``, ``_backpressure``
      - Rounds of a random set and traffic, each ended by a reset in a firing at the input, while firings are
-       read, or part way through a firing on the output, followed by an APB read and a beat in the first cycle
-       after it (``_backpressure`` with input gaps and output stalls)
+       read, or part way through a firing on the output, followed by an APB read or an IRQ_ENABLE write and a
+       beat in the first cycle after it (``_backpressure`` with input gaps and output stalls)
      - As ``das_reset``, and a firing of a fresh set output after the last reset
      -
    * - ``das_smoke_random_init``, ``das_random_random_init``, ``das_random_7_random_init``,
