@@ -204,8 +204,13 @@ issued samples. The configuration captured at each firing start is one of four s
 4 x 2, 8 x 1, 36 x 1 and 4 x 3, so W of 2, 2, 9 and 3 beats, with M·N_out of 2, 2, 2 and 1), and the first
 line is free, so firings are also dropped for their first line, cut short and dropped by ENABLE. The line
 table and line-state macros are cut free (their read data is any value), which leaves the control of both
-units as it is and drops only the geometry. The lanes are replaced by the buffer-port timing: a write lands
-RamLatency cycles after its beat's acceptance and a read RamLatency cycles after its issue.
+units as it is and drops only the geometry.
+
+The lanes are replaced by the buffer-port timing. A write reaches the ports RamLatency cycles after its beat's
+acceptance and a read RamLatency cycles after its issue, so the two sides meet the ports in the order of
+acceptance and issue, shifted by the same number of cycles. The harness therefore checks the port properties
+at acceptance and issue, and checks separately that the write bus carries every accepted beat exactly
+IngestWriteDelay cycles later, with IngestWriteDelay + LaneWriteLatency = RamLatency.
 
 .. list-table::
    :header-rows: 1
@@ -214,22 +219,22 @@ RamLatency cycles after its beat's acceptance and a read RamLatency cycles after
      - Engine
      - Properties
    * - bmc
-     - bounded model check, depth 64
-     - The write bus reaches the buffer ports exactly RamLatency cycles after acceptance, writes and reads
-       never meet on one half, every read finds its half last written by its own firing with that firing's
-       last beat landed, a firing is issued only after it was released, and never more than two firings
-       are released
+     - bounded model check, depth 36
+     - The write bus timing above, writes and reads never meet on one half, every read finds its half last
+       written by its own firing with that firing's last beat written, a firing is issued only after it was
+       released, and never more than two firings are released
    * - cover
-     - cover, depth 48
-     - The third firing writes a half that the reader has handed back while the other half is read (step 44)
+     - cover, depth 28
+     - The third firing writes a half that the reader has handed back while the other half is read (step
+       21), and is then read from that half (step 23)
 
-The proof is bounded. Counted from the units' latencies, the fastest third firing at these shapes is first read
-about 60 cycles after reset, so 64 cycles take in both handovers of one half and the first reads after its
-reuse, but not longer sequences of drops and reuses. The bmc task took 31 minutes on a loaded machine (17
-minutes of processor time). Two faults planted by hand fail it: a write delay one cycle short
-(HalvesWriteTiming at step 25), and a read release one cycle early (HalvesIssueReleased at step 21). An
-unbounded proof was not attempted, because the line generator's point pipeline and the two delay lines make the
-state too large for induction without invariants of their own.
+The proof is bounded: it covers every input sequence of 36 cycles from reset, which holds both handovers of one
+half and the first reads after its reuse, but not longer sequences of drops and reuses. At the last run the
+bmc task passed in under three minutes and the cover task in under two. Two faults planted by hand fail the bmc
+task with a trace from reset: a write bus taken one stage early from the ingest's delay line
+(HalvesWriteTiming, step 24), and a read release on the edge that loads the firing's last issue instead of
+with it (HalvesReadOwnFiring, step 21). An unbounded proof by PDR on the same harness was tried by hand and
+had not finished after 15 minutes, so it is not run.
 
 Clock and reset
 ---------------

@@ -191,59 +191,33 @@ module cfi_das_halves_formal
     end
   end
 
-  // ram port timing: a write RamLatency after its acceptance, a read RamLatency after its issue
-  logic [RamLatency-1:0] accept_valid_q;
-  logic [RamLatency-1:0] accept_half_q;
-  logic [RamLatency-1:0] accept_last_q;
-  logic [IdW-1:0] accept_id_q[RamLatency];
-  logic [RamLatency-1:0] read_valid_q;
-  logic [RamLatency-1:0] read_half_q;
-  logic [IdW-1:0] read_id_q[RamLatency];
-  logic [LaneWriteLatency-1:0] bus_valid_q;
-  logic [LaneWriteLatency-1:0] bus_half_q;
+  // A write reaches the buffer ports RamLatency cycles after its acceptance and a read RamLatency cycles after
+  // its issue, so both sides meet the ports in the order of acceptance and issue, and the checks below are
+  // made at acceptance and issue. The write bus itself is checked against that latency.
+  logic [IngestWriteDelay-1:0] accept_valid_q;
+  logic [IngestWriteDelay-1:0] accept_half_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       accept_valid_q <= '0;
-      read_valid_q <= '0;
-      bus_valid_q <= '0;
     end else begin
-      accept_valid_q <= {accept_valid_q[RamLatency-2:0], accept_write};
-      read_valid_q <= {read_valid_q[RamLatency-2:0], issue.tag.valid};
-      bus_valid_q <= LaneWriteLatency'({bus_valid_q, write.valid});
+      accept_valid_q <= {accept_valid_q[IngestWriteDelay-2:0], accept_write};
     end
   end
 
   always_ff @(posedge clk_i) begin
-    accept_half_q <= {accept_half_q[RamLatency-2:0], u_ingest.write_half_q};
-    accept_last_q <= {accept_last_q[RamLatency-2:0], fill_release};
-    read_half_q <= {read_half_q[RamLatency-2:0], issue.half};
-    bus_half_q <= LaneWriteLatency'({bus_half_q, write.half});
-    accept_id_q[0] <= write_id;
-    read_id_q[0] <= read_id;
-    for (int s = 1; s < RamLatency; s++) begin
-      accept_id_q[s] <= accept_id_q[s-1];
-      read_id_q[s]   <= read_id_q[s-1];
-    end
+    accept_half_q <= {accept_half_q[IngestWriteDelay-2:0], u_ingest.write_half_q};
   end
 
-  logic port_write;
-  logic port_write_half;
-  logic port_write_last;
-  logic [IdW-1:0] port_write_id;
-  logic port_read;
-  logic port_read_half;
-  logic [IdW-1:0] port_read_id;
+  logic write_half;
+  logic read;
+  logic read_half;
 
-  assign port_write = accept_valid_q[RamLatency-1];
-  assign port_write_half = accept_half_q[RamLatency-1];
-  assign port_write_last = accept_last_q[RamLatency-1];
-  assign port_write_id = accept_id_q[RamLatency-1];
-  assign port_read = read_valid_q[RamLatency-1];
-  assign port_read_half = read_half_q[RamLatency-1];
-  assign port_read_id = read_id_q[RamLatency-1];
+  assign write_half = u_ingest.write_half_q;
+  assign read = issue.tag.valid;
+  assign read_half = issue.half;
 
-  // what each half holds at its ports: the firing that wrote it last, and whether it wrote its last beat
+  // what each half holds: the firing that wrote it last, and whether it wrote its last beat
   logic [IdW-1:0] content_id_q[Halves];
   logic [Halves-1:0] content_whole_q;
 
@@ -251,9 +225,9 @@ module cfi_das_halves_formal
     if (!rst_ni) begin
       content_id_q <= '{default: '0};
       content_whole_q <= '0;
-    end else if (port_write) begin
-      content_id_q[port_write_half] <= port_write_id;
-      content_whole_q[port_write_half] <= port_write_last;
+    end else if (accept_write) begin
+      content_id_q[write_half] <= write_id;
+      content_whole_q[write_half] <= fill_release;
     end
   end
 
@@ -262,21 +236,23 @@ module cfi_das_halves_formal
                             firing_complete, firing_drop, firing_drop_page, firing_cut, firing_cut_page,
                             stray_beat, line_ack, line_rdata, issue, desc};
 
-  // the ingest's write bus reaches the ram ports exactly RamLatency after the beat's acceptance
+  // the write bus carries each accepted beat IngestWriteDelay cycles later, which puts it at the buffer ports
+  // RamLatency cycles after acceptance
   HalvesWriteTiming :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ((bus_valid_q[LaneWriteLatency-1] == port_write)
-       && (!port_write || (bus_half_q[LaneWriteLatency-1] == port_write_half))));
+      ((write.valid == accept_valid_q[IngestWriteDelay-1])
+       && (!write.valid || (write.half == accept_half_q[IngestWriteDelay-1]))
+       && (IngestWriteDelay + LaneWriteLatency == RamLatency)));
 
-  // writes and reads never meet on one half at the ram ports
+  // writes and reads never meet on one half
   HalvesOneSide :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (!(port_write && port_read && (port_write_half == port_read_half))));
+      (!(accept_write && read && (write_half == read_half))));
 
   // a read sees only the whole record of the firing it belongs to
   HalvesReadOwnFiring :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (!port_read || (content_whole_q[port_read_half] && (content_id_q[port_read_half] == port_read_id))));
+      (!read || (content_whole_q[read_half] && (content_id_q[read_half] == read_id))));
 
   // a firing is issued only after it was released, and released halves never exceed two
   HalvesIssueReleased :
@@ -285,9 +261,12 @@ module cfi_das_halves_formal
   HalvesReleasedCount :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (released_count_q <= 2'd2));
 
-  // reach: the third firing writes a half handed back by the reader while the other half is read
+  // reach: the third firing writes a half handed back by the reader while the other half is read, and is
+  // then read from it
   HalvesReachHandover :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-      (port_write && (port_write_id == IdW'(2)) && port_read));
+      (accept_write && (write_id == IdW'(2)) && read));
+  HalvesReachReuse :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (read && (read_id == IdW'(2))));
 
 endmodule

@@ -4,9 +4,9 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 64
+bmc: depth 36
 cover: mode cover
-cover: depth 48
+cover: depth 28
 
 [engines]
 bmc: smtbmc bitwuzla
