@@ -64,11 +64,12 @@ lanes the block holds about 1.48 million cells and 128 fakeram7_2048x39 macros i
 are about 94 % of the sum of the units' areas. The control unit's flops are nearly all the two geometry pages (positions
 and windows), which every lane reads every cycle.
 
-In every unit the worst path starts or ends at a port, where the SDC leaves 2,222 ps of the period. The
+In every unit the worst path starts or ends at a port, whose 556 ps budget for the neighbour is taken off. The
 summation's worst path is the first level of the adder tree behind the lane outputs, and the output unit's is
 the combinational path from ``m_axis_tready_i`` to ``firing_done_o``, which the control unit takes on the same
 edge. Paths inside the units are shorter still: the summation's stages are one level of the adder tree, half of
-the gain product or the shift, and the lane's longest internal path is its exact square.
+the gain product or the shift, and the lane's longest internal path is the interpolation's 17 x 17-bit product of
+the sample difference and the fraction.
 
 What was not run
 ----------------
