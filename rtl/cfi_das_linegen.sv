@@ -98,6 +98,11 @@ module cfi_das_linegen
   logic ack_q;
   cfi_das_line_access_t access_q;
   cfi_das_line_t access_entry;
+  logic [2**LineFieldIdxW-1:0][ApbDataW-1:0] access_fields;
+  // words 12 to 15 only pad the field index
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [2**LineFieldIdxW-1:0][ApbDataW-1:0] merged_fields;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [ApbDataW-1:0] access_word;
   logic [ApbDataW-1:0] merged_word;
 
@@ -277,23 +282,24 @@ module cfi_das_linegen
 
   assign access_entry = table_rdata[access_q.page];
 
+  // the entry as sixteen words, fields 12 to 15 reading zero, so the field index needs no range check
   always_comb begin
-    unique case (access_q.field)
-      FieldX0: access_word = ApbDataW'($unsigned(access_entry.x0));
-      FieldZ0: access_word = ApbDataW'($unsigned(access_entry.z0));
-      FieldT0: access_word = ApbDataW'($unsigned(access_entry.t0));
-      FieldPsi0: access_word = access_entry.psi0;
-      FieldA0: access_word = ApbDataW'($unsigned(access_entry.a0));
-      FieldR0: access_word = ApbDataW'($unsigned(access_entry.r0));
-      FieldSx: access_word = access_entry.x_step;
-      FieldSz: access_word = access_entry.z_step;
-      FieldTs: access_word = access_entry.t_step;
-      FieldPsiStep: access_word = access_entry.psi_step;
-      FieldAs: access_word = access_entry.a_step;
-      FieldRs: access_word = access_entry.r_step;
-      default: access_word = '0;
-    endcase
+    access_fields = '0;
+    access_fields[FieldX0] = ApbDataW'($unsigned(access_entry.x0));
+    access_fields[FieldZ0] = ApbDataW'($unsigned(access_entry.z0));
+    access_fields[FieldT0] = ApbDataW'($unsigned(access_entry.t0));
+    access_fields[FieldPsi0] = access_entry.psi0;
+    access_fields[FieldA0] = ApbDataW'($unsigned(access_entry.a0));
+    access_fields[FieldR0] = ApbDataW'($unsigned(access_entry.r0));
+    access_fields[FieldSx] = access_entry.x_step;
+    access_fields[FieldSz] = access_entry.z_step;
+    access_fields[FieldTs] = access_entry.t_step;
+    access_fields[FieldPsiStep] = access_entry.psi_step;
+    access_fields[FieldAs] = access_entry.a_step;
+    access_fields[FieldRs] = access_entry.r_step;
   end
+
+  assign access_word = access_fields[access_q.field];
 
   always_comb begin
     for (int b = 0; b < ApbDataW / 8; b++) begin
@@ -302,22 +308,20 @@ module cfi_das_linegen
   end
 
   always_comb begin
-    table_wdata = access_entry;
-    unique case (access_q.field)
-      FieldX0: table_wdata.x0 = BaseFieldW'(merged_word);
-      FieldZ0: table_wdata.z0 = BaseFieldW'(merged_word);
-      FieldT0: table_wdata.t0 = BaseFieldW'(merged_word);
-      FieldPsi0: table_wdata.psi0 = merged_word;
-      FieldA0: table_wdata.a0 = BaseFieldW'(merged_word);
-      FieldR0: table_wdata.r0 = BaseFieldW'(merged_word);
-      FieldSx: table_wdata.x_step = merged_word;
-      FieldSz: table_wdata.z_step = merged_word;
-      FieldTs: table_wdata.t_step = merged_word;
-      FieldPsiStep: table_wdata.psi_step = merged_word;
-      FieldAs: table_wdata.a_step = merged_word;
-      FieldRs: table_wdata.r_step = merged_word;
-      default: ;
-    endcase
+    merged_fields = access_fields;
+    merged_fields[access_q.field] = merged_word;
+    table_wdata.x0 = BaseFieldW'(merged_fields[FieldX0]);
+    table_wdata.z0 = BaseFieldW'(merged_fields[FieldZ0]);
+    table_wdata.t0 = BaseFieldW'(merged_fields[FieldT0]);
+    table_wdata.psi0 = merged_fields[FieldPsi0];
+    table_wdata.a0 = BaseFieldW'(merged_fields[FieldA0]);
+    table_wdata.r0 = BaseFieldW'(merged_fields[FieldR0]);
+    table_wdata.x_step = merged_fields[FieldSx];
+    table_wdata.z_step = merged_fields[FieldSz];
+    table_wdata.t_step = merged_fields[FieldTs];
+    table_wdata.psi_step = merged_fields[FieldPsiStep];
+    table_wdata.a_step = merged_fields[FieldAs];
+    table_wdata.r_step = merged_fields[FieldRs];
   end
 
   assign line_ack_o   = ack_q;
@@ -591,6 +595,7 @@ module cfi_das_linegen
   `CFI_ASSERT(LgQueueCount, queue_count_q <= reserve_q)
   `CFI_ASSERT(LgQueueLatency, QueueDepth >= LgPointLatency + 2)
   `CFI_ASSERT(LgLineRequestGap, line_req_i |=> !line_req_i)
+  `CFI_ASSERT(LgLineField, line_req_i |-> line_access_i.field < LineFieldIdxW'(LineFields))
   `CFI_ASSERT(LgFetchInTable, fetch_go |-> 32'(fetch_entry) < LineEntries)
   `CFI_ASSERT(LgRecipRange, point_in.tag.live |-> recip_in_range)
   `CFI_ASSERT(LgStateDisjoint, !(launch && fetch_write_q && (produce_set == fetch_write_set_q)))
