@@ -336,7 +336,8 @@ finding of the design review for which the review lists the test.
        DONE still set after the racing W1C
      -
 
-The counters saturate at 0xFFFFFFFF, which no test reaches, so saturation is not checked.
+The counters saturate at 0xFFFFFFFF, which no test reaches, so no simulation checks saturation. The control
+unit's proof covers it (see Proofs).
 
 .. list-table:: Throughput, latency, accuracy and review findings
    :header-rows: 1
@@ -522,6 +523,34 @@ commits none.
      - 0 of 288 each
    * - Nonzero samples of zero firings over stale channels (C lowered to 16 and 36, C = 4 first after reset)
      - 0
+
+Proofs
+------
+
+Three proofs run under ``make formal`` and cover what simulation misses most easily. Each property is also a
+concurrent assertion of the RTL that runs in every simulation containing its units.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Target
+     - Proves
+     - Described in
+   * - ``make formal-das_halves``
+     - Writes and reads reach the channel buffer halves in handover order, and every read finds its half last
+       written by its own firing, over the ingest and the line generator (bounded)
+     - Delay-and-sum beamformer architecture, section Half ownership proof
+   * - ``make formal-das_order``
+     - Samples leave in issue order, none is lost or duplicated between issue and the port, and the output
+       queue never overflows, over the summation and the output unit (unbounded)
+     - Output, section Order proof
+   * - ``make formal-das_ctrl``
+     - The four counters, saturation at 0xFFFFFFFF included, and the refusal of page writes while a firing
+       holds the page, in the control unit (unbounded)
+     - Control, section Formal proof
+
+The depths, harnesses and what each proof leaves out are given in those sections.
 
 Cover points
 ------------
