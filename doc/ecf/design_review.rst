@@ -101,3 +101,20 @@ release. They were not found by a reviewer of the plan, and each fix was made in
        edge after the write clearing ENABLE), and the model holds exactly those.
      - ``ecf_basis_drop_page``, ``make formal-ecf_ctrl``
 
+   * - In the whole block, a solver lane summed six partial products into its complex product and missed the
+       clock by 30 ps by the synthesis estimate.
+     - Low
+     - Each real product is formed from one 31 x 22 and one 31 x 11 partial product, so the sum adds four
+       terms, and the lane holds its selects once for each part.
+     - ``make synth-ecf``, ``make pnr-ecf`` (``cfi_ecf_sv_lane``), ``ecf_solver_unit``
+   * - In the whole block, the block store's port phase register drove the write enables of all sixteen bank
+       macros and both address selects, 494 ps late in the netlist as written.
+     - Low
+     - The phase is held in five registers, one for the control and one for each bank's address select and
+       write enable.
+     - ``make synth-ecf``, ``make pnr-ecf`` (``cfi_ecf_block_store``), ``ecf_corner_store_full``
+   * - Two-state casts of the rank in the filter and a two-state count of zero columns in the Rayleigh-Ritz
+       unit read an unknown as zero, where the netlist takes any value.
+     - Low
+     - The rank is compared and the zero columns are counted in four states.
+     - ``make elab``, ``ecf_filter_unit_1``, ``ecf_jacobi_unit``
