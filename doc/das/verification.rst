@@ -184,6 +184,14 @@ finding of the design review for which the review lists the test.
      - Through the model, with at least half the samples nonzero, so that the sum depends on the weight and
        half-width reciprocal of every focal point
      -
+   * - ``das_apod_reciprocal_band``
+     - One channel at an aperture offset just below half the half-width, swept by the aperture centre over
+       8,192 values, a window stepping from 0 to its largest value at u = 1/2, α = 0 and h_min from the band
+       of normalized half-widths where the reciprocal's estimate is furthest low (0x40403 and three random
+       values), a constant record below half scale
+     - Through the model, with a quarter of the samples or more nonzero, so that one LSB of the reciprocal
+       changes a sample
+     -
    * - ``das_random_backpressure``, ``das_random_gaps``
      - As above with output ready at 50 %, long stalls and 20 % input gaps, or 60 % input gaps
      - As above

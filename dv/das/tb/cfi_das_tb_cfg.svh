@@ -90,6 +90,7 @@ class cfi_das_tb_cfg;
     mask_class inside {[0 : 2]} -> mask_lo == 32'hFFFF_FFFF && mask_hi == 32'hFFFF_FFFF;
     shift_class inside {[0 : 1]} -> shift inside {[4 : 8]};
     shift_class == 2 -> shift < 4;
+    shift_class == 3 -> shift inside {0, 15};
   }
 
   function cfi_das_cfg_t value();

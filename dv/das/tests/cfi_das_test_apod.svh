@@ -3,6 +3,67 @@
 // depends on the apodization weights alone: the window, the reciprocal of every half-width and the clamp.
 class cfi_das_test_apod extends cfi_das_test_base;
 
+  // One channel at D just below half the half-width, with h_min (α = 0) from the band of normalized half-widths
+  // where the reciprocal's Newton estimate is furthest low, and a window that steps from 0 to its largest value
+  // at u = 1/2. One LSB of Gm then moves U by one and the weight by 64 for some D, so the aperture centre sweeps
+  // D through that band on every line. The record is a constant below half scale, so no sample saturates.
+  task reciprocal();
+    cfi_das_cfg_t cfg;
+    cfi_das_tb_page page;
+    int entries[$];
+    int refused;
+    real middle;
+    cfg = cfi_das_tb_cfg::fixed(4, 64, 16, 512);
+    cfg.rho = 0;
+    cfg.alpha = 0;
+    cfg.shift = 0;
+    cfg.mask = 64'h1;
+    middle = 16.0;
+    page = new();
+    page.kind = GeometryRandom;
+    page.window_kind = WindowRandom;
+    for (int c = 0; c < ChannelsMax; c++) begin
+      page.x[c] = '0;
+      page.z[c] = '0;
+      page.s[c] = c == 0 ? 28'h002_017D : cfi_das_tb_fixed::coord(real'(c));
+    end
+    for (int i = 0; i < WindowEntries; i++) page.window[i] = i < 16 ? '0 : 17'h1_FFFF;
+    for (int m = 0; m < 16; m++) begin
+      logic [31:0] fields[LineFields];
+      foreach (fields[f]) fields[f] = '0;
+      fields[FieldZ0] = 32'(cfi_das_tb_fixed::coord(middle));
+      fields[FieldT0] = 32'(cfi_das_tb_fixed::coord(middle));
+      fields[FieldA0] = 32'(cfi_das_tb_fixed::coord(real'(m) * 0.009));
+      fields[FieldAs] = cfi_das_tb_fixed::step(0.009 / 512.0);
+      page.set_line(m, fields);
+      entries.push_back(m);
+    end
+    env.load_page(0, page, 4, entries, refused);
+    if (refused != 0) error("apod: page writes refused");
+    env.window_kind = WindowRandom;
+    env.write_reg(RegIrqEnable, 32'h3F);
+
+    // h_min from the band, the worked value first
+    for (int n = 0; n < arg("firings", 4); n++) begin
+      cfi_das_tb_record record;
+      cfg.half_width_min = n == 0 ? 27'h004_0403 : HalfWidthW'($urandom_range(32'h4_0401, 32'h4_23FF));
+      env.wait_drained();
+      env.disable_block();
+      env.program_cfg(cfg);
+      env.commit();
+      env.enable();
+      record = new(4, 64);
+      foreach (record.iq[i]) record.iq[i] = {16'h0000, 16'h3C00};
+      env.coverage.sample_cfg(cfg, GeometryRandom, WindowRandom);
+      env.send(cfi_das_tb_source::firing(record, 0, 1'b0));
+    end
+    env.wait_drained();
+    $display("apod: reciprocal band, %0d samples, %0d nonzero", env.scoreboard.beats_seen,
+             env.scoreboard.nonzero_seen);
+    if (env.scoreboard.nonzero_seen < env.scoreboard.beats_seen / 4)
+      error("apod: too few samples carry a weight, so the band is not reached");
+  endtask
+
   task body();
     cfi_das_cfg_t cfg;
     cfi_das_tb_page page;
@@ -10,6 +71,10 @@ class cfi_das_test_apod extends cfi_das_test_base;
     int entries[$];
     int refused;
     real middle;
+    if ($test$plusargs("reciprocal")) begin
+      reciprocal();
+      return;
+    end
     cfg = cfi_das_tb_cfg::fixed(arg("channels", 64), arg("samples", 256), 16, arg("depth", 512));
     cfg.rho = 0;
     cfg.alpha = AlphaW'(arg("alpha", 16'h4000));

@@ -92,7 +92,7 @@ class cfi_das_test_extreme extends cfi_das_test_base;
         1: cfg.half_width_min = HalfWidthMin;
         default: ;
       endcase
-      cfg.shift = ShiftW'($urandom_range(0, 15));
+      cfg.shift = round == 0 ? ShiftW'(15) : ShiftW'($urandom_range(0, 15));
       first = $urandom_range(0, LineEntries - int'(cfg.lines));
       page = page_for(cfg, first);
       $display("extreme: round %0d %s, lines from %0d", round, cfi_das_tb_cfg::text(cfg), first);
