@@ -55,7 +55,6 @@ class cfi_das_test_findings extends cfi_das_test_base;
   // The new firings carry zeros, so every sample must be exactly zero.
   task lower_channels();
     cfi_das_cfg_t wide;
-    cfi_das_cfg_t narrow;
     int order[$];
     int nonzero;
     wide = cfi_das_tb_cfg::fixed(64, 64, 2, 16);
