@@ -212,7 +212,8 @@ finding of the design review for which the review lists the test.
      - Checks
      - Finding
    * - ``das_framing_cut_short``
-     - Firings cut short after 1, W/2 and W - 1 beats, each cut by the next firing start (C = 8, N_in = 64)
+     - Firings cut short after 1, W/2 and W - 1 beats, each cut by the next firing start, and one cut by a
+       start that is itself dropped for its first line (C = 8, N_in = 64)
      - Firings out, FIRINGS_DONE, FIRINGS_DROPPED and STRAY_BEATS exact, DROPPED set
      -
    * - ``das_framing_stray_after``

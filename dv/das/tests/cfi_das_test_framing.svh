@@ -64,7 +64,12 @@ class cfi_das_test_framing extends cfi_das_test_base;
         cut_short(beats / 2);
         cut_short(beats - 1);
         good(2);
-        check("cut short after 1, W/2 and W - 1 beats");
+
+        // a start that cuts a firing short and is itself dropped for its first line drops both
+        cut_short(beats / 3);
+        past_table();
+        good();
+        check("cut short after 1, W/2 and W - 1 beats, and by a start past the table");
         expect_irq(IrqDropped, 1, "cut short");
       end
       "stray_after": begin
