@@ -316,8 +316,9 @@ finding of the design review for which the review lists the test.
        exactly one or two edges after the last sample of the last firing holding the page
      -
    * - ``das_pages_drop``
-     - A firing on page 0 cut short by a start on page 1, with a page-0 write 0 to 3 edges after the drop, and
-       a firing dropped by clearing ENABLE followed by page writes
+     - A firing on page 0 cut short by a start on page 1, with a page-0 write 0 to 3 edges after the drop, the
+       same at 1 and 2 edges with a cutting start that is itself dropped for its first line, and a firing
+       dropped by clearing ENABLE followed by page writes
      - The drop edge and the next refused, later edges taken
      -
    * - ``das_pages_edges``

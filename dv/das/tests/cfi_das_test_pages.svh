@@ -92,7 +92,12 @@ class cfi_das_test_pages extends cfi_das_test_base;
     load(first_set);
     load(second_set, GeometrySteered, 7);
     env.start_with(first_set);
-    for (int offset = 0; offset <= 3; offset++) begin
+    // offsets 4 and 5 repeat 1 and 2 with a cutting start that is itself dropped for its first line
+    for (int step = 0; step <= 5; step++) begin
+      int offset;
+      int first;
+      offset = step < 4 ? step : step - 3;
+      first = step < 4 ? 7 : LineEntries - 1;
       env.program_cfg(first_set);
       env.commit();
       env.send_firing(first_set, 0, DataRandom, 1'b0, cfi_das_tb_cfg::beats(first_set) / 2);
@@ -100,10 +105,10 @@ class cfi_das_test_pages extends cfi_das_test_base;
       env.program_cfg(second_set);
       env.commit();
       env.coverage.sample_race(RacePageAtDrop);
-      race_firing_start(second_set, 7, offset, cfi_das_tb_env::window_addr(0, offset), 32'h1_0000, slverr);
+      race_firing_start(second_set, first, offset, cfi_das_tb_env::window_addr(0, offset), 32'h1_0000, slverr);
       if (slverr !== (offset < 2))
-        error($sformatf("drop: page 0 write %0d edges after the drop: PSLVERR %b, %b expected", offset, slverr,
-                        offset < 2));
+        error($sformatf("drop: page 0 write %0d edges after the drop by a start on line %0d: PSLVERR %b, %b expected",
+                        offset, first, slverr, offset < 2));
       env.wait_drained();
     end
 
