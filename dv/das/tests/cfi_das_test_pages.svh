@@ -178,7 +178,8 @@ class cfi_das_test_pages extends cfi_das_test_base;
       if (addr >= int'(RegLineBase) && (addr & 32'h3C) >> 2 inside {FieldX0, FieldZ0, FieldT0, FieldA0, FieldR0})
         width_mask = 32'h0FFF_FFFF;
       expected = image[addr] & width_mask;
-      if ((data & width_mask) !== expected)
+      // reserved bits read as zero
+      if (data !== expected)
         error($sformatf("windows: %04h reads %08h, %08h written (bits %08h)", addr, data, image[addr], width_mask));
     end
 
