@@ -120,11 +120,18 @@ class cfi_das_test_apod extends cfi_das_test_base;
     // each channel a constant of its own
     repeat (arg("firings", 2)) begin
       int values[ChannelsMax];
-      record = new(int'(cfg.channels), int'(cfg.samples));
+      int channels;
+      int samples;
+      channels = int'(cfg.channels);
+      samples = int'(cfg.samples);
+      record = new(channels, samples);
       foreach (values[c]) values[c] = $urandom_range(2000, 30000);
-      for (int n = 0; n < int'(cfg.samples); n++)
-        for (int c = 0; c < int'(cfg.channels); c++)
-          record.iq[n*int'(cfg.channels)+c] = {16'($urandom_range(0, 4000)), 16'(values[c])};
+      for (int n = 0; n < samples; n++)
+        for (int c = 0; c < channels; c++) begin
+          logic [15:0] quadrature;
+          quadrature = 16'($urandom_range(0, 4000));
+          record.iq[n*channels+c] = {quadrature, 16'(values[c])};
+        end
       env.coverage.sample_cfg(cfg, GeometryRandom, page.window_kind);
       env.send(cfi_das_tb_source::firing(record, 0, 1'b0));
     end
