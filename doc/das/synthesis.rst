@@ -77,4 +77,6 @@ What was not run
 The whole block has not been synthesized: ``make synth`` covers the color-flow processor and the clutter filter
 only, and no target synthesizes ``cfi_das_top`` whole, so paths between units (the issue fan-out to 32 lanes, the
 geometry pages to every lane, the 32 lane outputs into the adder tree) are timed here only against the port
-budgets of each unit. No layout, equivalence check or gate-level simulation of the block has been run.
+budgets of each unit. A synthesis of ``cfi_das_top`` by hand, with the unit script on two threads, was stopped
+after 14 minutes in technology mapping at 10 GB of memory, to spare a shared machine, and gave no figures. No
+layout, equivalence check or gate-level simulation of the block has been run.
