@@ -449,7 +449,7 @@ Results
 -------
 
 The figures below were measured by ``make test TESTS=das_`` on the block as committed with this test plan,
-where all 94 lines of ``dv/das/tests.list`` passed. Each test prints its figure in its log.
+where all 95 lines of ``dv/das/tests.list`` passed. Each test prints its figure in its log.
 
 .. list-table:: Throughput, output unstalled
    :header-rows: 1
