@@ -125,7 +125,8 @@ values, half-width reciprocal, exact squares and the rounded root, interpolation
 Counters, STATUS[5:2] and IRQ_STATUS may lag their port event by up to eight edges. A read of one of them
 passes when it matches the model's value at some lag from 0 to 8. CONTROL, STATUS[1:0], the shadows and every
 other register are compared exactly. The interrupt pins are checked against the masked status with the same
-lag. A page word never written since power-up matches any read, and a firing that reads one is reported.
+lag. A page word never written since power-up matches any read, and a firing that reads one fails the test,
+because its samples are undefined.
 
 Input ready
 ~~~~~~~~~~~
@@ -135,9 +136,10 @@ accepts a firing start up to the one that accepts its last beat or drops it, and
 dropped for its first line. It holds in every test, whatever the configuration and the output ready. The
 testbench checks the same rule a second time from the beats its source marked, without the model: from a
 firing start taken while ENABLE is 1 up to the firing's own last beat, the start that cuts it short, or ENABLE
-cleared. The
-throughput tests with R ≤ W add a second rule: TREADY is high on every edge from the first beat of the run to
-the last, whether a beat is offered or not.
+cleared.
+
+The throughput tests with R ≤ W add a further rule: TREADY is high on every edge from the first beat of the
+run to the last, whether a beat is offered or not.
 
 Tests
 -----
