@@ -163,13 +163,24 @@ finding of the design review for which the review lists the test.
      -
    * - ``das_random_1`` to ``_6``, ``das_random_larger``
      - Rounds of a random legal set (W and R up to 1,024, 2,048 in ``_4`` and 4,096 in ``_larger``, C above 32
-       in every second round) on alternating pages, each
-       committed while enabled so that it applies at a firing start. Each round loads its page with a random
-       geometry kind, window and first line, and sends one to three firings of random data and group bits,
-       now and then cut short, with a first line past the table or followed by stray beats. A register
-       process alongside reads every register, writes IRQ_ENABLE, clears IRQ_STATUS bits, writes ID, STATUS
-       and unmapped offsets, and reads written page words.
-     - FIRINGS_DONE and FIRINGS_DROPPED equal the test's own counts, every complete firing out
+       in every second round) on alternating pages, each committed while enabled so that it applies at a
+       firing start. Each round loads its page with a random geometry kind, window and first line, and sends
+       one to three firings of random data and group bits, now and then cut short, with a first line past the
+       table or followed by stray beats. A register process alongside reads every register, writes
+       IRQ_ENABLE, clears IRQ_STATUS bits, writes ID, STATUS and unmapped offsets, and reads written page
+       words.
+     - FIRINGS_DONE and FIRINGS_DROPPED equal the test's own counts, every complete firing out with the group
+       bit it was sent with
+     -
+   * - ``das_random_backpressure``, ``das_random_gaps``
+     - As above with output ready at 50 %, long stalls and 20 % input gaps, or 60 % input gaps
+     - As above
+     -
+   * - ``das_random_disable``, ``_2``
+     - As above, and in 40 % or 60 % of the rounds ENABLE is cleared at a random point of the round's traffic
+       and the pipeline drained before the next round sets it again
+     - Every firing out through the model, and the counters through the model's reads, since a drop by ENABLE
+       can fall on any firing
      -
    * - ``das_extreme_1`` to ``_3``
      - Rounds of a random set with ρ of 0 or 4.0, α of 0 or its largest value, h_min at either end, every
@@ -193,16 +204,6 @@ finding of the design review for which the review lists the test.
        values), a constant record below half scale
      - Through the model, with a quarter of the samples or more nonzero, so that one LSB of the reciprocal
        changes a sample
-     -
-   * - ``das_random_backpressure``, ``das_random_gaps``
-     - As above with output ready at 50 %, long stalls and 20 % input gaps, or 60 % input gaps
-     - As above
-     -
-   * - ``das_random_disable``, ``_2``
-     - As above, and in 40 % or 60 % of the rounds ENABLE is cleared at a random point of the round's traffic
-       and the pipeline drained before the next round sets it again
-     - Every firing out through the model, and the counters through the model's reads, since a drop by ENABLE
-       can fall on any firing
      -
 
 .. list-table:: Framing, enable and reset
