@@ -76,9 +76,12 @@ Results
      -
 
 Every unit meets setup. The solver is half of the area. Its 32 lanes multiply 31-bit parts of the normalized
-correlation matrix by 33-bit operands in twelve partial products of 11 x 31 bits each, and its correlation
-store holds the exact upper triangle of C in flops. The correlator's flops are the 528 exact accumulators of
-the upper triangle.
+correlation matrix by 33-bit operands, and its correlation store holds the exact upper triangle of C in flops.
+The correlator's flops are the 528 exact accumulators of the upper triangle. These figures were measured on the
+release 1.0 RTL, whose lanes formed twelve partial products of 11 x 31 bits each, and were not measured again
+for release 1.1. Its lanes form eight, of 22 x 31 and 11 x 31 bits, and its changes to the solver, the
+Rayleigh-Ritz unit, the filter, the block store and the control are timed by the whole-block synthesis and the
+layouts below.
 
 Synthesis sizes each adder to the time that its path leaves, so a unit's slack is the margin of its logic only
 where even the smallest adders meet the clock. The filter forms its sums of products in carry-save form and
@@ -88,11 +91,12 @@ partial products of the projection pass.
 Whole block
 -----------
 
-``make synth-ecf`` synthesizes ``cfi_ecf_top`` into one netlist at the slow corner against the same SDC, so
-the paths between units are timed together with those inside them. Each of the eight units is kept as a module
-of its own, as are the solver's lane and the Rayleigh-Ritz unit. Synthesis builds each kept module once, for
-the port times that its places in the block leave it, so the 32 lanes, which take their index as a port, are
-mapped once. The block is built for the 2,778 ps clock at high effort on four threads.
+``make synth-ecf`` synthesizes ``cfi_ecf_top`` into one netlist at the slow corner against the same SDC, so the
+paths between units are timed together with those inside them. Each of the eight units is kept as a module of
+its own, as are the solver's lane and the Rayleigh-Ritz unit. Synthesis builds each kept module once, for the
+port times that its places in the block leave it, so the 32 lanes, which take their index as a port, are mapped
+once. The block is built for the 2,778 ps clock at high effort, under a fan-out limit of 24 and with synthesis
+aiming at 96 % of the period, on four threads by default (three for the figures below).
 
 The first whole-block run, on the block flattened, asked synthesis for the fastest netlist rather than for one
 that meets the clock. Under that goal synthesis searches for the shortest period that it can reach, builds the
@@ -108,34 +112,48 @@ slacks lie far above zero and why their sum has more cells than the whole block.
    * - Result
      - Value
    * - Cells
-     - 1,463,609
+     - 1,476,953
    * - Flops
-     - 232,289
+     - 228,603
    * - Area
-     - 320,595 µm²
+     - 320,750 µm²
    * - Macros
      - 32 fakeram7_2048x39, 16 fakeregfile_64x64
    * - Worst setup slack, estimate with the buffers and wires of layout
-     - -30 ps, inside a solver lane (``rr_q`` to ``prod_q``)
+     - -12 ps, inside a solver lane (``cn_use_q`` to ``ir_q``)
    * - Worst setup slack, netlist with ideal clocks and unbuffered nets
-     - -494 ps, in the block store (``read_phase_q`` to ``u_end_fifo``)
+     - -357 ps, inside a solver lane (``cn_use_q`` to ``ii_q``)
    * - Run time
-     - 307 s on four threads, 229 s of CPU time
+     - 142 s on three threads with every module's build from the cache, 948 s (704 s of CPU time) for the
+       run that built them
    * - Peak memory
-     - 1.9 GB
+     - 1.7 GB from the cache, 3.2 GB building
 
-Synthesis keeps each module's build in a cache under ``build/``, and the run above took nine of the eleven
-from the run before it, whose RTL differed only in the correlator. The last run that built the lane, the
-solver and the correlator anew, two RTL fixes earlier, took 886 s (969 s of CPU time) and 3.3 GB.
+Synthesis keeps each module's build in a cache under ``build/``. The run above took every build from the cache
+of an earlier run of the same RTL and settings, and gave the same netlist.
 
 The two slacks differ because synthesis leaves nets of large fan-out to be buffered in layout. Its estimate
 counts those buffers, while the netlist timed as written drives such a net from one small cell, which is where
-the worst paths of the second figure lose most of their time. By the estimate the block misses the clock by 30
-ps (1.1 %) on the sum of a lane's partial products into its complex product, a path of the solver's RTL.
-Earlier runs of the same flow had their latest paths in the solver's broadcast of the operation to all 32
-lanes, in its reciprocal square root and in the correlator's accumulate. The RTL was changed on each: the
-lanes register their own decodes, the reciprocal square root's product is split over two stages, and the
-correlator registers its write-back.
+the worst paths of the second figure lose most of their time. Release 1.0 missed by 30 ps by the estimate, on
+the sum of a lane's six partial products into its complex product, and by 494 ps as written, at the block
+store's port phase register, which drove the write enables of all sixteen bank macros and both address selects.
+Release 1.1 forms each real product of a lane from two partial products, so that the sum adds four terms, and
+holds the port phase in five registers, one for the block store's control and one for each bank's address
+select and write enable. The block store then has no path that misses as written.
+
+Three runs of the whole block during the work on release 1.1 missed by the estimate, each time somewhere else.
+Without the fan-out limit and the aim they missed by 56 ps in the Rayleigh-Ritz unit's half-angle product and,
+after that product was split into two partial products added in the rounding stage, by 106 ps in its reciprocal
+square root. The Rayleigh-Ritz unit laid out alone meets by +604 ps at WC. With the limit and the aim the miss
+is the one in the table, in a solver lane, whose layout alone meets by +1,105 ps. Timed as written, 36,393
+endpoints miss the clock: 36,195 in the solver, most of them in the 32 lanes (the operand select into the
+partial products and the rounding into the lane registers), 146 in the correlator's lanes and 52 in the filter.
+Nearly all are paths through the operand and carry nets of wide products and sums, whose buffering synthesis
+leaves to layout. Of the 144 registers that drive 300 loads or more, counted behind buffers and inverters, two
+start such paths: the correlation store's shift amount (``amount_q[4]``, 4,311 loads, one endpoint, -4.6 ps)
+and a rotation coefficient of the Rayleigh-Ritz unit (``u_rotate.right_q``, 442 loads, three endpoints, -17
+ps). The others, among them the solver's shift amount and operation registers, the correlation store's read
+enable and the correlator's sample, meet as written, with trees that synthesis builds.
 
 .. list-table:: Worst path into each unit from outside it, ``make synth-ecf``, ideal clocks
    :header-rows: 1
@@ -145,30 +163,30 @@ correlator registers its write-back.
      - Slack (ps)
    * - ``u_output``
      - ``u_filter`` (output beat)
-     - +613
+     - +573
    * - ``u_ingest``
      - ``s_axis_tvalid_i``
-     - +794
+     - +1,109
    * - ``u_ctrl``
-     - ``s_axis_tvalid_i``
-     - +1,056
-   * - ``u_solver``
-     - ``u_correlator`` (column write)
-     - +1,312
+     - ``psel_i``
+     - +1,250
    * - ``u_correlator``
      - ``u_solver`` (correlation store free)
-     - +1,524
+     - +1,609
+   * - ``u_solver``
+     - ``psel_i``, through the control's start-basis grant
+     - +1,693
    * - ``u_filter``
      - ``u_output`` (skid buffer ready)
-     - +1,595
-   * - ``u_corner_turn``
-     - ``u_ingest`` (block accepted)
-     - +1,886
+     - +1,702
    * - ``u_block_store``
      - ``u_solver`` (basis page)
      - +1,899
+   * - ``u_corner_turn``
+     - ``u_correlator`` (input buffer ready)
+     - +2,124
 
-Every path between units meets the clock with at least 613 ps to spare, also with unbuffered nets.
+Every path between units meets the clock with at least 573 ps to spare, also with unbuffered nets.
 
 Gate level
 ----------
@@ -190,12 +208,12 @@ K = 4, I = 4 and k = 2, checked by the testbench's scoreboard against the model.
      - Time
    * - Reset from X
      - Pass
-     - 5 s
+     - 6 s
    * - ``ecf_smoke`` (9,071 cycles)
      - Pass, 3,072 samples out, all equal to the model
-     - 82 s
+     - 74 s
 
-The times include compiling the netlist. Synthesis in ``make gate-ecf`` took 144 s, with every module's build
+The times include compiling the netlist. Synthesis in ``make gate-ecf`` took 139 s, with every module's build
 taken from the cache of ``make synth-ecf``, and gave the same netlist.
 
 Limits
@@ -216,27 +234,25 @@ wide as tall, so that their sixteen bank macros fit in one row. Every other sett
 A sub-unit is laid out with its parameters at their defaults.
 
 The units under 40,000 cells are laid out whole. The filter, at 129,803 cells, and the Rayleigh-Ritz unit, at
-286,626 cells with its angle and rotation engines and the rank rule, are laid out whole as well. The
-correlator is laid out as one lane, ``cfi_ecf_corr_lane`` at row 0, which is the widest, with 32 accumulated
-columns where the lane of row r has 32 - r. A synthesis of the whole correlator for layout was stopped after
-27 minutes in technology mapping, without a netlist, and the lane holds every kind of logic of the
-correlator's accumulators. The solver, at 1,337,837 cells, is laid out as its sub-units: one lane
-(``cfi_ecf_sv_lane``, which takes its lane index as a port, so one layout serves all 32), the sequencer, the
-tree that sums the lanes, the reciprocal square root and the Rayleigh-Ritz unit. Its correlation store
-(``cfi_ecf_sv_cstore``, 238,734 cells after synthesis) is in ``make pnr`` but has no layout figures: its
-synthesis for layout took about 15 minutes, and its layout could not be finished in the time left.
+293,028 cells with its angle and rotation engines and the rank rule, are laid out whole as well. The correlator
+is laid out as one lane, ``cfi_ecf_corr_lane`` at row 0, which is the widest, with 32 accumulated columns where
+the lane of row r has 32 - r. A synthesis of the whole correlator for layout was stopped after 27 minutes in
+technology mapping, without a netlist, and the lane holds every kind of logic of the correlator's accumulators.
+The solver, at 1,337,837 cells in release 1.0, is laid out as its sub-units: one lane (``cfi_ecf_sv_lane``,
+which takes its lane index as a port, so one layout serves all 32), the sequencer, the tree that sums the
+lanes, the reciprocal square root, the Rayleigh-Ritz unit and the correlation store (``cfi_ecf_sv_cstore``),
+which is laid out whole. Its 238,734 cells took 5 minutes to synthesize and 28 to lay out on three cores, in at
+most 5.5 GB, and a third of its cells after layout are hold buffers, because its multiplexers read the stored
+entries straight from their registers.
 
-The Rayleigh-Ritz unit was laid out and proved on its RTL before the reciprocal square root's product was
-split over two stages. That change reaches the unit through the two reciprocal square roots of its angle
-engine, so its layout is not of the final RTL and ``make netcheck`` on the final RTL is expected to fail for
-it. The reciprocal square root sub-unit is laid out and proved at the final RTL, with the solver's input
-width.
-
-The figures below were measured by ``make pnr-ecf`` on the RTL as committed. Cells after layout include the
-clock tree, the port buffers and the hold buffers, but no filler, tap or decap cells. Area counts those cells
-and the macros. Slack is in picoseconds. The worst setup slack of every layout is at WC and the worst hold
-slack at BC. Equivalence is the result of ``make equiv-ecf``, the part of ``make netcheck`` that proves the
-routed netlists of this block.
+The figures below were measured on the release 1.1 RTL by the layout script of ``make pnr-ecf`` on three cores
+(``NUM_CORES=3``) and by ``make equiv-ecf``, with ``UNITS=`` naming the units. Every unit was laid out and
+proved again. The units whose RTL is that of release 1.0 (output, ingest, corner turn, correlator lane,
+sequencer, tree and reciprocal square root) gave the same figures as then. Cells after layout include the clock
+tree, the port buffers and the hold buffers, but no filler, tap or decap cells. Area counts those cells and the
+macros. Slack is in picoseconds. The worst setup slack of every layout is at WC and the worst hold slack at BC.
+Equivalence is the result of ``make equiv-ecf``, the part of ``make netcheck`` that proves the routed netlists
+of this block.
 
 .. list-table:: ``make pnr-ecf`` and ``make netcheck``, 2,778 ps at both corners
    :header-rows: 1
@@ -273,13 +289,13 @@ routed netlists of this block.
      - equivalent
    * - Control
      - ``cfi_ecf_ctrl``, whole
-     - 3,301
-     - 7,212
-     - 1,717
-     - +866
-     - +10
+     - 3,322
+     - 7,840
+     - 1,772
+     - +782
+     - +11
      - 0
-     - 7,749 of 7,749
+     - 8,381 of 8,381
      - equivalent
    * - Corner turn
      - ``cfi_ecf_corner_turn``, whole
@@ -293,13 +309,13 @@ routed netlists of this block.
      - equivalent, unknowns free
    * - Block store
      - ``cfi_ecf_block_store``, whole
-     - 6,279
-     - 10,303
-     - 55,424
-     - +1,413
-     - +8
+     - 5,926
+     - 11,382
+     - 55,555
+     - +1,023
+     - +7
      - 0
-     - 10,974 of 10,974
+     - 12,052 of 12,052
      - equivalent
    * - Correlator
      - ``cfi_ecf_corr_lane``, lane of row 0
@@ -313,24 +329,24 @@ routed netlists of this block.
      - equivalent
    * - Solver
      - ``cfi_ecf_sv_lane``, one lane
-     - 28,403
-     - 36,180
-     - 4,254
-     - +1,147
+     - 25,766
+     - 35,773
+     - 4,156
+     - +1,105
      - +9
      - 0
-     - 37,634 of 37,634
+     - 37,407 of 37,407
      - equivalent
    * - Solver
-     - ``cfi_ecf_sv_cstore``, correlation store, not laid out
+     - ``cfi_ecf_sv_cstore``, correlation store, whole
      - 238,734
-     - none
-     - none
-     - none
-     - none
-     - none
-     - none
-     - none
+     - 419,979
+     - 48,898
+     - +864
+     - +10
+     - 0
+     - 422,778 of 422,778
+     - equivalent
    * - Solver
      - ``cfi_ecf_sv_seq``, sequencer
      - 380
@@ -362,15 +378,15 @@ routed netlists of this block.
      - 12,309 of 12,309
      - equivalent
    * - Solver
-     - ``cfi_ecf_jacobi``, Rayleigh-Ritz unit, whole, RTL before the last reciprocal square root change
-     - 286,626
-     - 359,725
-     - 43,761
-     - +468
+     - ``cfi_ecf_jacobi``, Rayleigh-Ritz unit, whole
+     - 293,028
+     - 377,045
+     - 45,606
+     - +604
      - +6
      - 0
-     - 385,181 of 385,181
-     - equivalent to that RTL, unknowns free
+     - 400,035 of 400,035
+     - equivalent, unknowns free
    * - Filter
      - ``cfi_ecf_filter``, whole
      - 129,803
@@ -383,9 +399,9 @@ routed netlists of this block.
      - equivalent
 
 Every layout has every net routed and no design-rule violation after detailed routing or in the final check,
-and meets setup and hold at both corners. Every routed netlist but the Rayleigh-Ritz unit's is proved equal to
-the RTL as committed. Hold buffers are a large share of the cells, as in the color-flow
-block, because the 50 ps clock uncertainty applies to hold checks as well.
+and meets setup and hold at both corners. Every routed netlist is proved equal to the release 1.1 RTL. Hold
+buffers are a large share of the cells, as in the color-flow block, because the 50 ps clock uncertainty applies
+to hold checks as well.
 
 What the layouts leave unchecked
 --------------------------------
@@ -403,7 +419,6 @@ placement, and no routed netlist of it is proved equal to the RTL:
   norm, the entries of H, the basis rows and the publication of pages. The wiring between the sequencer, the
   correlation store, the 32 lanes, the tree, the reciprocal square root and the Rayleigh-Ritz unit is not laid
   out, so the fan-out of the broadcast operands to 32 lanes is timed without wires.
-- The solver's correlation store, which has no layout and no proof of a routed netlist.
 - The paths between units, in both blocks, are timed only against each unit's port budgets.
 
 Equivalence
