@@ -229,8 +229,8 @@ IngestWriteDelay cycles later, with IngestWriteDelay + LaneWriteLatency = RamLat
        21), and is then read from that half (step 23)
 
 The proof is bounded: it covers every input sequence of 36 cycles from reset, which holds both handovers of one
-half and the first reads after its reuse, but not longer sequences of drops and reuses. At the last run the
-bmc task passed in under three minutes and the cover task in under two. Two faults planted by hand fail the bmc
+half and the first reads after its reuse, but not longer sequences of drops and reuses. In the runs so far the
+bmc task passed in 3 to 6 minutes and the cover task in 1.5 to 4.5 minutes, depending on the machine's load. Two faults planted by hand fail the bmc
 task with a trace from reset: a write bus taken one stage early from the ingest's delay line
 (HalvesWriteTiming, step 24), and a read release on the edge that loads the firing's last issue instead of
 with it (HalvesReadOwnFiring, step 21). An unbounded proof by PDR on the same harness was tried by hand and

@@ -180,8 +180,8 @@ other sample without it. The harness counts the samples issued before it that ha
      - A paired watched sample taken after the credits ran out, and a watched sample that waited behind
        other samples with the port ready
 
-At the last run the prove task passed in about a minute, the progress task in eight minutes on a loaded
-machine, and the cover task reached both points by step 21. Two faults planted by hand fail the prove task
+In the runs so far the prove task passed in 30 to 75 seconds, the progress task in 3.5 to 7.5 minutes
+depending on the machine's load, and the cover task reached both points by step 21. Two faults planted by hand fail the prove task
 with a trace from reset: reads that skip an address when a sample arrives in the same cycle (step 18) and a
 first marker taken from slot 1 of a pair only (step 13).
 
