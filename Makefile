@@ -45,6 +45,7 @@ elab:
 tables:
 	python3 rtl/gen_est_tables.py > rtl/cfi_est_tables_pkg.sv
 	python3 rtl/gen_ecf_rsqrt_table.py > rtl/cfi_ecf_rsqrt_table_pkg.sv
+	python3 rtl/gen_das_recip_table.py > rtl/cfi_das_recip_table_pkg.sv
 
 synth: synth-cfi synth-ecf
 
