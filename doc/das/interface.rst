@@ -361,8 +361,9 @@ Framing errors
    * - Firing start before the firing's W-th beat (cut short)
      - The partial firing is dropped. The firing-start beat opens the next firing, so no beat is lost.
    * - Firing start with L + M > 512
-     - The firing is dropped on its first beat. Its W beats are accepted and discarded and are not stray. A
-       firing start among them opens a new firing, and the dropped firing is not counted again.
+     - The firing is dropped on its first beat. Its W beats are accepted and discarded, and while ENABLE
+       stays 1 they are not stray. A firing start among them opens a new firing, and the dropped firing is not
+       counted again.
    * - Beats after a firing's W-th beat and before the next firing start
      - Stray. The firing before them is complete and is output.
    * - Beats before the first firing start after ENABLE is set, and every beat while ENABLE is 0, also the
