@@ -12,6 +12,11 @@ case $block in
     exclusions=dv/das/coverage/exclusions.txt out=${COVERAGE_OUT:-build/coverage_das} ;;
   *) echo "coverage: unknown block $block"; exit 1 ;;
 esac
+# The beamformer's 32 lanes, inlined, took half an hour to compile with the compiler's optimization and take
+# about 90 s without it, so its build is left unoptimized and its runs take about five times longer.
+build_flags=""
+[ "$block" = das ] && build_flags="-CFLAGS -O0"
+export build_flags
 jobs=${JOBS:-$(nproc)}
 export out rtl_list
 
@@ -34,7 +39,7 @@ awk '$1 ~ /^#/ || NF == 0 {next} NR == FNR && NF < 2 {print "no reason for " $1 
 build_one() {
   local top=${1%%:*} flist=${1#*:}
   if verilator --binary --timing --assert --coverage-line --coverage-user -Wno-fatal -Wno-lint -Wno-style \
-    --timescale 1ns/1ps -j "$2" --top-module "$top" -Mdir "$out/$top" -o "V$top" \
+    --timescale 1ns/1ps -j "$2" --top-module "$top" -Mdir "$out/$top" -o "V$top" $build_flags \
     -f "$rtl_list" -f dv/macros.f -f "$flist" >"$out/$top.build.log" 2>&1; then
     echo "built $top"
   else
