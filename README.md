@@ -9,6 +9,7 @@ assertion macros).
 | --- | --- | --- | --- | --- |
 | Color-flow processor, release 1.0 | `cfi_top` | `rtl/cfi.f` | `doc/*.rst` | `sw/cfi_regs.h` |
 | Eigenvector clutter filter, release 1.1 | `cfi_ecf_top` | `rtl/ecf.f` | `doc/ecf/*.rst` | `sw/cfi_ecf_regs.h` |
+| Delay-and-sum beamformer, version 0.1 (before release) | `cfi_das_top` | `rtl/das.f` | `doc/das/*.rst` | `sw/cfi_das_regs.h` |
 
 # Color-flow processor
 
@@ -250,33 +251,137 @@ Its known issues are listed below. None of them is a missing feature, a data cor
 - Two planted faults are waived: e24, the solver's warm-use reset value, as equivalent, and e31, which lies in
   the corner turn's formal-only properties that the simulator does not build (its order proof fails under it).
 - The accuracy cases are committed as generated files of about 4.2 MB in `dv/ecf/tests/cases`.
+# Delay-and-sum beamformer
+
+The delay-and-sum beamformer forms up to 16 receive lines per firing from the baseband IQ records of up to 64
+channels, with dynamic receive focusing and dynamic apodization. For every channel, line and depth sample it
+computes the read position from the geometry (exact squares and a square root rounded to nearest), linearly
+interpolates the channel's record there, rotates the sample by the demodulation phase with a CORDIC and weights
+it by a window measured along the array. Each of 32 lanes owns two channels, and one channel slot is issued a
+cycle. The output stream has the order and TUSER meaning of the color-flow processor's input, so the two blocks
+can be chained. It is configured over APB4, and each of its units meets 360 MHz at the ASAP7 slow corner
+when synthesized alone. Its ID register reads 0xDA500001
+(version 0.1): the block is feature-complete and tested, and its release follows sign-off.
+
+```
+                       write bus, delayed to the read latency
+ s_axis ──> ingest ────────────────────────────────────────┐
+ (4 channels │ descriptors, half handover                   v
+  a beat)    v                                        32 lanes, 2 channels each:
+          line generator ──> issue fan-out ──────────> channel buffers (two halves), read position,
+          (line table pages,                           interpolation, CORDIC rotation, apodization
+           stepping, 1/h)  <──── credits ────┐                     │
+             ▲                               │                     v
+ apb <──> control ── positions, windows ─────┼──────────> summation (adder tree, slot pairs, gain, shift)
+ irq <───────┘ <──── counters, done ─────── output queue <──────────┘
+                                               └──> m_axis
+```
+
+## Features
+
+- 4 to 64 channels (a multiple of 4) of 64 to 2,048 samples, 1 to 16 lines of 16 to 2,048 depth samples a
+  firing, ρ = f_d/f_s from 0 to 4, all set at run time and applied at a firing start.
+- Focal point, transmit time, reference phase, aperture centre and range of every line stepped in depth from a
+  512-entry line table, so flat (straight and steered), phased and convex geometries are covered.
+- Read position within 2^-17 samples of the exact value, phase kept to 2^-20 cycle, an 18-iteration CORDIC
+  whose gain is removed once after the sum.
+- Aperture half-width max(α·r, h_min) with its reciprocal by table, Newton step and exact correction, and a
+  33-entry window with interpolation. A masked channel, a channel at or above C, one outside the aperture or
+  outside its record contributes exactly zero.
+- Two geometry pages (channel positions, windows, line tables) with refused writes while a page is in use.
+- Half handover and output credits that cost no cycle, so the input never stalls while R = M·N_out·P ≤ W =
+  C·N_in/4, and stalls exactly R - W a firing otherwise.
+- Framing checks with drop counting and resynchronization, stray-beat counting, shadowed configuration with
+  refused illegal commits, saturation counting, done, stop and error interrupts.
+
+## Documents
+
+The specification is in `doc/das/`: `interface.rst` (ports, registers, the arithmetic bit for bit, framing,
+commits, pages and races), `architecture.rst`, one chapter per unit (`control.rst`, `ingest.rst`,
+`linegen.rst`, `lane.rst`, `summation.rst`, `output.rst`), `verification.rst`, `verification_numeric.rst`,
+`synthesis.rst` and `design_review.rst`. The register header for software is `sw/cfi_das_regs.h`.
+
+## Measured results
+
+| target | requirement | measured | make target |
+| --- | --- | --- | --- |
+| Throughput, R ≤ W | no input stall with the output unstalled, for every legal configuration with R ≤ W | 0 stall cycles at C=64 N_in=2,048 M=16 N_out=1,024 (R = W = 32,768, P = 2), C=32 N_in=2,048 M=16 N_out=1,024 (R = W, P = 1), three more sets at R = W, three at R < W (C=4 N_in=64 M=1 N_out=16 among them) and seven random legal sets, with the input ready checked high on every edge, and output samples exactly P cycles apart within every firing | `make test` (`das_throughput_*`, `das_finding3_*`, `das_finding5_*`) |
+| Throughput, R > W | a stall of exactly R - W a firing in the steady state | exactly 4 cycles a firing at R = W + 4 with P = 1 and P = 2, and 2,231 and 3,181 in two random sets. A commit that lowered W below the previous R stalled once by exactly R_old - W_new | `make test` (`das_finding3_over_by_4*`, `das_throughput_random_stall*`, `das_throughput_reshape`) |
+| Latency | first output sample within 128 cycles of the firing's last beat, reader idle | 53 to 54 cycles at C = 4 to 64 | `make test` (`das_latency_*`) |
+| Accuracy | error power 60 dB below the double-precision output on every test firing, ρ to 4, four geometries | -70.8 dB to -80.4 dB over the 11 channel-data cases (C = 16, 32, 64, M = 1, 4, 16, ρ = 0.25 to 4, flat straight and steered, phased 45° and convex 30°), and -65.9 dB at worst over the study's 360 firings. All 12 isolated point targets peak at the double-precision line and depth, and no depth sample of the phased and convex lines is blank | `make test` (`das_accuracy_*`, `das_finding1_*`, `das_finding4_*`), `make das-precision-study` |
+| Read position | within 2^-16 samples of the double-precision delay | worst 7.6·10⁻⁶ samples over about 12,000 outputs of two lanes per run, every zero case exactly zero | `make test` (`das_lane_unit*`) |
+| Bit-exact model | every output sample equal to the model on every test | every sample of every test, and every color-flow record of the chained tests equal to the color-flow model fed with the beamformer model's output | `make test` |
+| Clock, synthesis | 2,778 ps at the slow corner for each unit alone | every unit meets: control +1,271 ps (55,803 cells), ingest +1,373 ps, line generator +1,505 ps, lane +1,557 ps (42,800 cells and 4 fakeram7_2048x39 each, 32 lanes), summation +1,707 ps, output +1,538 ps. Per-unit figures in the synthesis chapter | `make synth-das-units` |
+| Coverage | 90 % of lines and branches, the test plan's cover points | 99.6 % of 1,022 lines and 98.4 % of 310 branches after the listed exclusions (99.5 % and 98.5 % before), all 110 bins of the test plan's cover points hit, and the 32 cover properties of the RTL reached | `make coverage` (`make coverage-das`) |
+| Mutants | every planted fault caught, at most two waived | 29 of 30 killed, 1 waived as equivalent (d04, proved by eqy) | `make mutants` (`make mutants-das`) |
+| Formal | half ownership at the buffer ports, output order, nothing lost or duplicated between issue and output, the counters | control: the four counters and the page-write refusal, unbounded (k-induction). Summation and output: order, nothing lost, added or reordered, queue never overflows, unbounded (k-induction, depth 24), and progress by BMC to 40 cycles. Ingest and line generator: half ownership and the write bus timing by BMC to 36 cycles at small sizes | `make formal` (`formal-das_ctrl`, `formal-das_order`, `formal-das_halves`) |
+
+## Known issues
+
+- The block is not signed off. No target synthesizes `cfi_das_top` whole: paths between units (the issue
+  fan-out to 32 lanes, the geometry pages read by every lane, the lane outputs into the adder tree) are timed
+  only against each unit's port budgets, and a whole-block run by hand was stopped after 14 minutes in mapping.
+  There is no layout, equivalence check or gate-level run of the block yet. Among the untimed paths are the
+  ingest's write bus into the 32 lanes, which has no fan-out stage, the ingest's events and handover signals,
+  combinational from the input stream into the line generator and the control unit, and the output's done and
+  saturation events, combinational from `m_axis_tready_i` into the control unit.
+- The read position is within 2^-17 samples of the exact delay of the focal point and transmit time that the
+  lane receives, which are rounded to 2^-16 samples when they are stepped. Against the exactly stepped values
+  of the line table it is within 1.2·2^-16 samples (`make das-precision-study`). The accuracy target is met
+  with these errors included.
+- The lane, the summation and the line generator have far more slack than the clock needs (every unit above
+  +1,200 ps), so their pipelines could be shorter, and the datapath registers have no clock enables.
+- The half ownership proof is bounded (36 cycles from reset, four small firing shapes, the line table and
+  line-state macros cut free). An unbounded PDR run on the same harness had not finished after 15 minutes.
+- Counters never reach saturation in simulation, only in the control unit's proof.
+- Accuracy is measured on one firing per channel-data case. The random and extreme tests check bit-exact
+  agreement with the model only.
+- The lane bench drives the lane at its ports, not through the ingest's beat order. The chained tests run one
+  fixed geometry each, and the color-flow side sees a memory that is always ready.
+- Race cover bins of the testbench are sampled when a test arranges the race, not when the edges are seen to
+  meet. The throughput tests at R ≤ W send three firings each.
+- The two planted faults in the reciprocal's correction (d20, d25) are caught only by the apodization tests,
+  because the random tests saturate many samples.
+- One planted fault (d04, the lane's reset value of a register that feeds only an assertion) is waived as
+  equivalent. Its eqy configuration is not committed.
+- Three of the control unit's planted faults (d01, d07, d13) fall in the unit's own check logic, which is built
+  for simulation and proofs only, because the draw script skips only regions guarded by `ifndef SYNTHESIS`.
+  The checks' assertions catch them, so they measure those checks rather than the tests. The table keeps them,
+  as its rules require.
+- The branch of a counter that saturates is reached only in the control unit's proof, never in simulation.
+
 # Building and testing
 
 The test command is `make ci`, which runs `make lint` and `make elab`, then `make formal`, `make coverage` and
 `make mutants` side by side, each with its own build folder and a share of the cores, and `make test` last,
-over both blocks. `.ci/run` calls it, and it took 26 minutes on 8 cores (`make ci` from a clean clone, 199 tests). `make synth`, `make synth-ecf-units`,
-`make pnr` and `make netcheck` run outside CI. Both blocks are laid out unit by unit from one flow configuration
-(`syn/config.mk`) and one SDC (`syn/cfi.sdc`): every color-flow unit at full size, and the eigenvector clutter
-filter's units whole or as their sub-units, as its known issues say.
+over the three blocks. `.ci/run` calls it, and it took 28 minutes on 8 cores (`make ci` from a clean clone,
+294 tests), of which the clutter filter's coverage run took 22. `make synth`, `make synth-ecf-units`,
+`make synth-das-units`, `make pnr` and `make netcheck` run outside CI. The color-flow processor and the
+eigenvector clutter filter are laid out unit by unit from one flow configuration (`syn/config.mk`) and one SDC
+(`syn/cfi.sdc`): every color-flow unit at full size, and the eigenvector clutter filter's units whole or as their
+sub-units, as its known issues say. The beamformer has no layout yet.
 
 | target | what it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on each block's build, waivers in `rtl/lint.vlt` |
 | `make elab` | reads each block with synthesis semantics and refuses latches, loops, undriven and multiply driven nets |
-| `make test` | every test of `dv/tests.list` and `dv/ecf/tests.list` in the simulator, in parallel |
-| `make formal` | SymbiYosys proofs at small sizes, one target a proof (`make formal-NAME`): the color-flow corner turn, AXI writer and control counters, and the filter's corner turn with its ingest, its control with its ingest, and its block store |
-| `make coverage` | the same tests in Verilator, line, branch and cover-point coverage of each block's `rtl/` files (`make coverage-cfi`, `make coverage-ecf`) |
-| `make mutants` | the 30 planted faults of `dv/mutants/table.tsv` and the 30 of `dv/ecf/mutants/table.tsv`, each run on a copy against its test (`make mutants-cfi`, `make mutants-ecf`) |
+| `make test` | every test of `dv/tests.list`, `dv/ecf/tests.list` and `dv/das/tests.list` in the simulator, in parallel |
+| `make formal` | SymbiYosys proofs at small sizes, one target a proof (`make formal-NAME`): the color-flow corner turn, AXI writer and control counters, and the filter's corner turn with its ingest, its control with its ingest, and its block store, and the beamformer's control, its ingest with its line generator, and its summation with its output |
+| `make coverage` | the same tests in Verilator, line, branch and cover-point coverage of each block's `rtl/` files (`make coverage-cfi`, `make coverage-ecf`, `make coverage-das`) |
+| `make mutants` | the 30 planted faults of each of `dv/mutants/table.tsv`, `dv/ecf/mutants/table.tsv` and `dv/das/mutants/table.tsv`, each run on a copy against its test (`make mutants-cfi`, `make mutants-ecf`, `make mutants-das`) |
 | `make synth` | synthesis of both blocks at the slow corner, the eigenvector clutter filter with its units kept (`make synth-ecf`), reports in `build/synth/` and `build/synth_ecf/` |
 | `make synth-ecf-units` | each unit of the eigenvector clutter filter synthesized alone, a line of cells, area and slack per unit |
+| `make synth-das-units` | each unit of the beamformer synthesized alone, a line of cells, area and slack per unit (`UNITS=` and `SYNTH_THREADS=` pick units and threads) |
 | `make pnr` | layout of each unit of both blocks at both corners, then `make netcheck`; `make pnr-ecf` lays out the eigenvector clutter filter alone, and `UNITS=` names units or sub-units |
 | `make netcheck` | routed netlists against the RTL (`make equiv-cfi`, `make equiv-ecf`) and each block's synthesized netlist in the simulator from X and through a top-level test (`make gate-cfi`, `make gate-ecf`) |
-| `make tables` | regenerates the estimator's constant tables and the reciprocal square root's seed table |
+| `make tables` | regenerates the estimator's constant tables, the reciprocal square root's seed table and the beamformer's reciprocal seed table |
 | `make cases` | regenerates the clutter cases of `dv/tests/cases` from a fixed seed |
 | `make precision-study` | the bit-exact study of the wall filter's fraction bits over the full-band clutter cases |
 | `make ecf-cases` | regenerates the eigenvector clutter filter's accuracy cases from a fixed seed |
 | `make ecf-precision-study` | the bit-exact study of the eigenvector clutter filter's formats over its accuracy cases |
 | `make ecf-jacobi-study` | the convergence of the bit-exact Rayleigh-Ritz step over random Hermitian matrices of seven kinds |
+| `make das-cases` | regenerates the beamformer's channel-data cases of `dv/das/tests/cases` from a fixed seed |
+| `make das-precision-study` | the bit-exact study of the beamformer's formats against the double-precision beamformer |
 | `make atan-bound` | checks the arctangent bound over every normalised 16-bit mantissa pair (about five minutes) |
 
 The simulator, synthesis and the other team tools are named only in `tools/`, whose README lists them with their versions.
