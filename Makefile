@@ -101,13 +101,13 @@ das-cases:
 das-precision-study:
 	python3 dv/das/numpy/precision_study.py
 
-# each unit of the beamformer synthesized alone, a line of cells, area and slack per unit
-DAS_UNITS := cfi_das_ctrl cfi_das_ingest cfi_das_linegen cfi_das_lane cfi_das_sum cfi_das_output
-synth-das-units:
+# units synthesized alone, a line of cells, area and slack per unit: the units, the report folder and the file
+# list; SYNTH_THREADS sets the thread count (all cores by default)
+define unit_synth
 	status=0; \
-	for unit in $(or $(UNITS),$(DAS_UNITS)); do \
-	  out=build/synth_das/$$unit; mkdir -p $$out; rm -f $$out/*.rpt; \
-	  $(SYNTH_UNIT_RUN) $$out $$unit $${SYNTH_THREADS:-$$(nproc)} $(DAS_F) > $$out/synth.log 2>&1 || status=1; \
+	for unit in $(1); do \
+	  out=$(2)/$$unit; mkdir -p $$out; rm -f $$out/*.rpt; \
+	  $(SYNTH_UNIT_RUN) $$out $$unit $${SYNTH_THREADS:-$$(nproc)} $(3) > $$out/synth.log 2>&1 || status=1; \
 	  cells=$$(awk '/ cells$$/ {print $$1; exit}' $$out/cells.rpt 2>/dev/null); \
 	  area=$$(awk '$$1 == "area" {print $$2}' $$out/area.rpt 2>/dev/null); \
 	  slack=$$(awk '$$1 == "worst" {print $$3}' $$out/timing.rpt 2>/dev/null); \
@@ -116,23 +116,18 @@ synth-das-units:
 	  if awk -v slack=$$slack 'BEGIN {exit !(slack < 0)}'; then echo "$$unit misses the clock"; status=1; fi; \
 	done; \
 	exit $$status
+endef
 
-# each unit of the eigenvector clutter filter synthesized alone, with a line of cells, area and slack per unit
+# each unit of the beamformer synthesized alone
+DAS_UNITS := cfi_das_ctrl cfi_das_ingest cfi_das_linegen cfi_das_lane cfi_das_sum cfi_das_output
+synth-das-units:
+	$(call unit_synth,$(or $(UNITS),$(DAS_UNITS)),build/synth_das,$(DAS_F))
+
+# each unit of the eigenvector clutter filter synthesized alone
 ECF_UNITS := cfi_ecf_ctrl cfi_ecf_ingest cfi_ecf_corner_turn cfi_ecf_correlator cfi_ecf_block_store \
   cfi_ecf_solver cfi_ecf_filter cfi_ecf_output
 synth-ecf-units:
-	status=0; \
-	for unit in $(or $(UNITS),$(ECF_UNITS)); do \
-	  out=build/synth_ecf/$$unit; mkdir -p $$out; rm -f $$out/*.rpt; \
-	  $(SYNTH_UNIT_RUN) $$out $$unit $$(nproc) $(ECF_F) > $$out/synth.log 2>&1 || status=1; \
-	  cells=$$(awk '/ cells$$/ {print $$1; exit}' $$out/cells.rpt 2>/dev/null); \
-	  area=$$(awk '$$1 == "area" {print $$2}' $$out/area.rpt 2>/dev/null); \
-	  slack=$$(awk '$$1 == "worst" {print $$3}' $$out/timing.rpt 2>/dev/null); \
-	  [ -n "$$cells" ] && [ -n "$$area" ] && [ -n "$$slack" ] || { echo "$$unit: no report"; status=1; continue; }; \
-	  echo "$$unit cells $$cells area $$area worst_slack $$slack"; \
-	  if awk -v slack=$$slack 'BEGIN {exit !(slack < 0)}'; then echo "$$unit misses the clock"; status=1; fi; \
-	done; \
-	exit $$status
+	$(call unit_synth,$(or $(UNITS),$(ECF_UNITS)),build/synth_ecf,$(ECF_F))
 
 # layout of each unit of both blocks, or of those named by UNITS; pnr-ecf lays out the eigenvector clutter
 # filter's alone. The correlator is laid out as its widest lane and the solver as its sub-units, which the
