@@ -308,6 +308,7 @@ package cfi_das_pkg;
     logic signed [CoordW-1:0] t;
     logic [PhaseW-1:0] psi;
     logic signed [CoordW-1:0] a;
+    logic [HalfWidthW-1:0] half_width;
     logic [RecipW-1:0] recip;
     logic [RecipShiftW-1:0] recip_shift;
   } cfi_das_issue_t;

@@ -228,7 +228,7 @@ the normalized half-width and its reciprocal mantissa are
    Hn = H · 2^(26 - n)                 (2^26 ≤ Hn < 2^27)
    Gm = floor(2^46 / Hn)               (2^19 ≤ Gm ≤ 2^20)
 
-Gm and n are formed once per focal point. Gm is the exact quotient rounded down.
+H, Gm and n are formed once per focal point. Gm is the exact quotient rounded down.
 
 Read position
 ~~~~~~~~~~~~~
@@ -328,8 +328,10 @@ With a the stepped aperture centre and s_c from the position window (both s11.16
    D = |s_c - a|                                      (units 2^-16 samples)
    U = (D · Gm) >> (n + 4)                            (u in units of 2^-16)
 
-The weight is zero when U ≥ 2^16. Otherwise, with i = U >> 11 (0 to 31) and f = U mod 2^11, and W the page's
-window entries (u1.16):
+The channel is outside the aperture, and its weight is zero, when D ≥ H, compared as exact integers. U does
+not decide this, because Gm is rounded down and D = H gives U = 2^16 - 1 when H is not a power of two. For
+D < H, U is below 2^16. With i = U >> 11 (0 to 31) and f = U mod 2^11, and W the page's window entries
+(u1.16):
 
    w = W[i] + (((W[i + 1] - W[i]) · f) >> 11)
 
