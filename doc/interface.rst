@@ -328,8 +328,8 @@ error. Accesses to unmapped addresses, which include vectors 5 to 7 of each coef
    * - 0x000
      - ID
      - RO
-     - [31:16] block code (0xCF1D), [15:8] major version (1), [7:0] minor version (0), so 0xCF1D0100 for
-       release 1.0
+     - [31:16] block code (0xCF1D), [15:8] major version (1), [7:0] minor version (1), so 0xCF1D0101 for
+       release 1.1
    * - 0x004
      - CONTROL
      - RW
@@ -425,7 +425,7 @@ error. Accesses to unmapped addresses, which include vectors 5 to 7 of each coef
    * - 0x800 + 0x400·p + 0x80·k + 4·n
      - COEF
      - WO
-     - [23:0] basis value b_k[n] of page p in s1.22 (p 0 to 1, k 0 to 4, n 0 to 31)
+     - [31:0] basis value b_k[n] of page p in s1.30 (p 0 to 1, k 0 to 4, n 0 to 31)
 
 Interrupts
 ~~~~~~~~~~
@@ -503,13 +503,13 @@ Requests meeting in one cycle
 Coefficient store
 -----------------
 
-The store holds two pages of five basis vectors of 32 values, b_k[n] in s1.22 (a signed 24-bit value divided
-by 2^22). A configuration names its page in FILTER[8]. Order K uses vectors 0 to K and the first E values of
+The store holds two pages of five basis vectors of 32 values, b_k[n] in s1.30 (a signed 32-bit value divided
+by 2^30). A configuration names its page in FILTER[8]. Order K uses vectors 0 to K and the first E values of
 each. The basis is expected to be orthonormal over n = 0 to E-1. Other bases are processed with the same
 arithmetic, and the filter output saturates in its own format.
 
-The window is write-only. Reads return zero without an error. Bits [31:24] of a write and ``pstrb_i[3]``
-are ignored, and each of ``pstrb_i[2:0]`` writes its byte of the coefficient. A write with ``pstrb_i[2:0]``
+The window is write-only. Reads return zero without an error. Each bit of ``pstrb_i`` writes its byte of the
+coefficient. A write with ``pstrb_i``
 zero to a free page changes nothing and completes without an error.
 
 A page is in use while any group that captured it has not yet left the wall filter's subtraction pass, dropped

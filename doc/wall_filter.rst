@@ -19,7 +19,7 @@ Inputs and basis
 The inputs x[n] are the signed 16-bit I and Q samples of one ensemble, n = 0 to E-1. The I and Q components
 are filtered separately with the same basis.
 
-The basis value b_k[n] is the signed 24-bit word (s1.22, units of 2^-22) for vector k and sample n in the
+The basis value b_k[n] is the signed 32-bit word (s1.30, units of 2^-30) for vector k and sample n in the
 coefficient store page p, where p is the page of the group context, k = 0 to order. Entries with n >= E or
 k > order are never used and can hold any value.
 
@@ -30,10 +30,10 @@ For each component and each k from 0 to order:
 
 .. code-block:: none
 
-   P_k = sum over n = 0..E-1 of b_k[n] * x[n]                  (exact, units of 2^-22)
-   c_k = sat35(floor((P_k + 2^5) / 2^6))                       (units of 2^-16)
+   P_k = sum over n = 0..E-1 of b_k[n] * x[n]                  (exact, units of 2^-30)
+   c_k = sat35(floor((P_k + 2^13) / 2^14))                     (units of 2^-16)
 
-The division by 2^6 rounds half up, and sat35 then limits the result to the signed 35-bit range
+The division by 2^14 rounds half up, and sat35 then limits the result to the signed 35-bit range
 -2^34 to 2^34 - 1. The coefficient c_k is s18.16 (ProjW = 35, ProjFrac = 16).
 
 Subtraction
@@ -43,10 +43,10 @@ For each component and each n from 0 to E-1:
 
 .. code-block:: none
 
-   S[n] = x[n] * 2^38 - sum over k = 0..order of c_k * b_k[n]  (exact, units of 2^-38)
-   y[n] = sat31(floor((S[n] + 2^25) / 2^26))                   (units of 2^-12)
+   S[n] = x[n] * 2^46 - sum over k = 0..order of c_k * b_k[n]  (exact, units of 2^-46)
+   y[n] = sat31(floor((S[n] + 2^33) / 2^34))                   (units of 2^-12)
 
-The division by 2^26 rounds half up, and sat31 then limits the result to the signed 31-bit range
+The division by 2^34 rounds half up, and sat31 then limits the result to the signed 31-bit range
 -2^30 to 2^30 - 1. The output y[n] is s18.12 (FiltW = 31, FiltFrac = 12).
 
 For an orthonormal basis neither saturation can act. The projection is bounded by the norm of the ensemble,
@@ -60,9 +60,9 @@ Orthogonality bound
 ~~~~~~~~~~~~~~~~~~~
 
 The two roundings leave a small component of y along each basis vector. Write b_k, c_k and y in sample LSB
-(b_k[n] / 2^22, c_k / 2^16, y[n] / 2^12) and let p_k = P_k / 2^22 be the exact projection and
+(b_k[n] / 2^30, c_k / 2^16, y[n] / 2^12) and let p_k = P_k / 2^30 be the exact projection and
 g_kj = sum over n of b_k[n] * b_j[n] the Gram matrix of the stored basis. The rounding of y adds
-d[n] = y[n] - S[n] / 2^38 with -2^-13 < d[n] <= 2^-13. Summing gives, exactly,
+d[n] = y[n] - S[n] / 2^46 with -2^-13 < d[n] <= 2^-13. Summing gives, exactly,
 
 .. code-block:: none
 
@@ -82,8 +82,8 @@ with j and n running over 0..order and 0..E-1. For an orthonormal basis the Gram
 
    |sum_n b_k[n] * y[n]| <= 2^-17 + 2^-13 * sqrt(E)     (LSB)
 
-which is 0.00025 LSB at E = 4 and 0.00070 LSB at E = 32. A basis quantized to s1.22 is orthonormal only to within
-about 2^-22 per Gram entry, so the tests check the first form, with the Gram term computed from the stored
+which is 0.00025 LSB at E = 4 and 0.00070 LSB at E = 32. A basis quantized to s1.30 is orthonormal only to within
+about 2^-30 per Gram entry, so the tests check the first form, with the Gram term computed from the stored
 words, on every ensemble.
 
 Ports
@@ -106,11 +106,11 @@ Ports
      - Projection pass read of the coefficient store, address {page, n}
    * - ``proj_coef_data_i``
      - in
-     - 120
-     - b_k[n] at bits [24k+23:24k], valid CoefReadLatency = 2 cycles after the address
+     - 160
+     - b_k[n] at bits [32k+31:32k], valid CoefReadLatency = 2 cycles after the address
    * - ``sub_coef_read_o``, ``sub_coef_addr_o``, ``sub_coef_data_i``
      - out, out, in
-     - 1, 6, 120
+     - 1, 6, 160
      - Subtraction pass read port, same format and latency
    * - ``page_release_o``, ``page_release_page_o``
      - out
