@@ -28,8 +28,8 @@ class cfi_das_model_arith;
   endfunction
 
   // half-width from the range, then its reciprocal mantissa and leading-one position
-  static function void recip(longint r, longint alpha, longint hmin, output longint gm, output int lead);
-    longint h;
+  static function void recip(longint r, longint alpha, longint hmin, output longint h, output longint gm,
+                             output int lead);
     longint hn;
     h = (alpha * r) >>> 14;
     if (h < hmin) h = hmin;
@@ -129,9 +129,9 @@ class cfi_das_model_arith;
     y18 = y;
   endfunction
 
-  // window weight; returns 0 outside the aperture
-  static function bit weight(longint sc, longint a, longint gm, int lead, cfi_das_model_page page, output longint u,
-                             output longint w);
+  // window weight; returns 0 outside the aperture, which D compared with H decides, not U
+  static function bit weight(longint sc, longint a, longint h, longint gm, int lead, cfi_das_model_page page,
+                             output longint u, output longint w);
     longint distance;
     longint index;
     longint frac;
@@ -141,7 +141,7 @@ class cfi_das_model_arith;
     if (distance < 0) distance = -distance;
     u = (distance * gm) >> (lead + 4);
     w = 0;
-    if (u >= 65536) return 0;
+    if (distance >= h) return 0;
     index = u >> 11;
     frac = u & 2047;
     lower = longint'(page.window[index]);
@@ -181,7 +181,7 @@ class cfi_das_model_arith;
     p.psi20 = step_psi(page.line[entry][FieldPsi0], page.line[entry][FieldPsiStep], k);
     p.a = step(page.line[entry][FieldA0], page.line[entry][FieldAs], k);
     p.r = step(page.line[entry][FieldR0], page.line[entry][FieldRs], k);
-    recip(p.r, longint'(cfg.alpha), longint'(cfg.half_width_min), p.gm, p.lead);
+    recip(p.r, longint'(cfg.alpha), longint'(cfg.half_width_min), p.h, p.gm, p.lead);
     return p;
   endfunction
 
@@ -191,6 +191,7 @@ class cfi_das_model_arith;
     logic [31:0] first;
     logic [31:0] second;
     ch = '{default: 0};
+    ch.h = p.h;
     ch.gm = p.gm;
     ch.lead = p.lead;
     ch.tau = read_position(p.x, p.z, p.t, coord(page.x[c]), coord(page.z[c]));
@@ -198,7 +199,7 @@ class cfi_das_model_arith;
     ch.frac = ch.tau & 16'hFFFF;
     ch.inside_record = ch.tau >= 0 && ch.base <= longint'(cfg.samples) - 2;
     ch.enabled = channel_enabled(cfg, c);
-    ch.inside_aperture = weight(coord(page.s[c]), p.a, p.gm, p.lead, page, ch.u, ch.w);
+    ch.inside_aperture = weight(coord(page.s[c]), p.a, p.h, p.gm, p.lead, page, ch.u, ch.w);
     ch.offset = coord(page.s[c]) - p.a;
     ch.phi = phase(ch.tau, longint'(cfg.rho), p.psi20);
     ch.zero = !(ch.enabled && ch.inside_record && ch.inside_aperture);

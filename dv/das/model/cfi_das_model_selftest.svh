@@ -73,6 +73,7 @@ class cfi_das_model_selftest;
   endfunction
 
   static function void arithmetic();
+    longint h;
     longint gm;
     int lead;
     longint x18;
@@ -107,14 +108,17 @@ class cfi_das_model_selftest;
     check("phase step", cfi_das_model_arith::step_psi(32'hFFFF_F000, 32'h1000, 2), 1);
 
     // half-width and reciprocal
-    cfi_das_model_arith::recip(6 * 65536, 'h4000, 'h10000, gm, lead);
+    cfi_das_model_arith::recip(6 * 65536, 'h4000, 'h10000, h, gm, lead);
+    check("recip 6 samples half-width", h, 6 * 65536);
     check("recip 6 samples", gm, 699050);
     check("recip 6 samples lead", lead, 18);
-    cfi_das_model_arith::recip(-5 * 65536, 'h2000, 'h10000, gm, lead);
+    cfi_das_model_arith::recip(-5 * 65536, 'h2000, 'h10000, h, gm, lead);
+    check("recip negative range half-width", h, 65536);
     check("recip negative range takes h_min", gm, 1 << 20);
     check("recip h_min lead", lead, 16);
-    cfi_das_model_arith::recip(longint'(1) << 40, 'hFFFF, 'h1000, gm, lead);
-    check("recip clamps to 2^27 - 1", lead, 26);
+    cfi_das_model_arith::recip(longint'(1) << 40, 'hFFFF, 'h1000, h, gm, lead);
+    check("recip clamps to 2^27 - 1", h, (longint'(1) << 27) - 1);
+    check("recip clamp lead", lead, 26);
 
     // interpolation, exactly between two samples, and negative half
     check("interp between", cfi_das_model_arith::interp(100, 200, 'h8000), 9600);
@@ -144,15 +148,51 @@ class cfi_das_model_selftest;
     page.window[1] = 17'd65378;
     page.window[20] = 17'd20228;
     page.window[21] = 17'd17321;
-    hit = cfi_das_model_arith::weight(1024, 0, 1 << 20, 16, page, u, w);
+    hit = cfi_das_model_arith::weight(1024, 0, 65536, 1 << 20, 16, page, u, w);
     check("weight first segment", w, 65457);
-    hit = cfi_das_model_arith::weight(-40000, 3000, 1 << 20, 16, page, u, w);
+    hit = cfi_das_model_arith::weight(-40000, 3000, 65536, 1 << 20, 16, page, u, w);
     check("weight segment 20", w, 17332);
     check("weight offset", u, 43000);
-    hit = cfi_das_model_arith::weight(65535, 0, 1 << 20, 16, page, u, w);
+    hit = cfi_das_model_arith::weight(65535, 0, 65536, 1 << 20, 16, page, u, w);
     check_true("u just below 1 is inside", hit);
-    hit = cfi_das_model_arith::weight(65536, 0, 1 << 20, 16, page, u, w);
+    hit = cfi_das_model_arith::weight(65536, 0, 65536, 1 << 20, 16, page, u, w);
     check_true("u at 1 is outside", !hit);
+
+    // aperture edge at H = 3 samples, where Gm is rounded down and D = H still gives U = 2^16 - 1
+    page.window[31] = 17'd5388;
+    page.window[32] = 17'd5243;
+    cfi_das_model_arith::recip(0, 0, 'h30000, h, gm, lead);
+    check("recip 3 samples", gm, 699050);
+    check("recip 3 samples lead", lead, 17);
+    hit = cfi_das_model_arith::weight('h30000, 0, h, gm, lead, page, u, w);
+    check_true("D = H = 3 samples is outside", !hit);
+    check("D = H = 3 samples weight", w, 0);
+    check("D = H = 3 samples offset", u, 65535);
+    hit = cfi_das_model_arith::weight(-'h30000 + 5, 5, h, gm, lead, page, u, w);
+    check_true("D = H = 3 samples below the centre is outside", !hit);
+    hit = cfi_das_model_arith::weight('h2FFFF, 0, h, gm, lead, page, u, w);
+    check_true("D = H - 1 at 3 samples is inside", hit);
+    check("D = H - 1 at 3 samples offset", u, 65535);
+    check("D = H - 1 at 3 samples weight", w, 5243);
+    hit = cfi_das_model_arith::weight('h30001, 0, h, gm, lead, page, u, w);
+    check_true("D = H + 1 at 3 samples is outside", !hit);
+    cfi_das_model_arith::recip(0, 0, 'h50000, h, gm, lead);
+    hit = cfi_das_model_arith::weight(7 * 65536, 2 * 65536, h, gm, lead, page, u, w);
+    check_true("D = H = 5 samples is outside", !hit);
+    hit = cfi_das_model_arith::weight(7 * 65536 - 1, 2 * 65536, h, gm, lead, page, u, w);
+    check_true("D = H - 1 at 5 samples is inside", hit);
+    check("D = H - 1 at 5 samples offset", u, 65535);
+
+    // the same at H = 4 samples, where Gm is exact and U reaches 2^16 at D = H
+    cfi_das_model_arith::recip(0, 0, 'h40000, h, gm, lead);
+    check("recip 4 samples", gm, 1 << 20);
+    hit = cfi_das_model_arith::weight('h40000, 0, h, gm, lead, page, u, w);
+    check_true("D = H = 4 samples is outside", !hit);
+    check("D = H = 4 samples offset", u, 65536);
+    hit = cfi_das_model_arith::weight('h3FFFF, 0, h, gm, lead, page, u, w);
+    check_true("D = H - 1 at 4 samples is inside", hit);
+    check("D = H - 1 at 4 samples offset", u, 65535);
+    check("D = H - 1 at 4 samples weight", w, 5243);
 
     // single channel at the focal point: the output is the record sample, gain removed
     cfg = single_cfg();
@@ -172,6 +212,12 @@ class cfi_das_model_selftest;
     cfg.shift = 0;
     check_sample("u just below 1", cfg, single_page(10 << 16, 0, 28'(65535)), record, 1007, -500);
     check_sample("u at 1", cfg, single_page(10 << 16, 0, 28'(65536)), record, 0, 0);
+    cfg.alpha = '0;
+    cfg.half_width_min = 27'h003_0000;
+    check_sample("D = H = 3 samples", cfg, single_page(10 << 16, 0, 28'h003_0000), record, 0, 0);
+    check_sample("D = H - 1 at 3 samples", cfg, single_page(10 << 16, 0, 28'h002_FFFF), record, 1007, -500);
+    cfg.alpha = 16'h2000;
+    cfg.half_width_min = 27'h001_0000;
     cfg.mask = 64'h0;
     check_sample("masked", cfg, single_page(10 << 16, 0, 0), record, 0, 0);
     cfg.mask = '1;

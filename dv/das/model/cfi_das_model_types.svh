@@ -16,6 +16,7 @@ typedef struct {
   longint frac;
   bit inside_record;
   bit enabled;
+  longint h;
   longint gm;
   int lead;
   longint offset;
@@ -40,6 +41,7 @@ typedef struct {
   longint psi20;
   longint a;
   longint r;
+  longint h;
   longint gm;
   int lead;
 } cfi_das_model_point_t;

@@ -67,7 +67,7 @@ def reciprocal(r, alpha, hmin):
     lead = np.where((np.int64(1) << lead) > h, lead - 1, lead)
     lead = np.where((np.int64(1) << (lead + 1)) <= h, lead + 1, lead)
     normal = h << (26 - lead)
-    return (np.int64(1) << 46) // normal, lead
+    return h, (np.int64(1) << 46) // normal, lead
 
 
 def nearest_root(q):
@@ -107,9 +107,11 @@ def cordic(vi, vq, phi):
     return x, y
 
 
-def apodization(sc, a, gm, lead, window):
-    u = (np.abs(sc - a) * gm) >> (lead + 4)
-    inside = u < 65536
+def apodization(sc, a, h, gm, lead, window):
+    distance = np.abs(sc - a)
+    u = (distance * gm) >> (lead + 4)
+    # D against H decides, because Gm is rounded down and D = H can give U = 2^16 - 1
+    inside = distance < h
     index = np.where(inside, u >> 11, 0)
     frac = u & 2047
     lower = window[index]
@@ -130,7 +132,7 @@ def focal_points(cfg, page, first_line):
         "r": stepped(f["r0"], f["rs"], k),
         "psi20": ((f["psi0"] + k * f["psis"]) & 0xFFFFFFFF) >> 12,
     }
-    point["gm"], point["lead"] = reciprocal(point["r"], cfg.alpha, cfg.hmin)
+    point["h"], point["gm"], point["lead"] = reciprocal(point["r"], cfg.alpha, cfg.hmin)
     return point
 
 
@@ -144,7 +146,7 @@ def channels(cfg, page, record, first_line):
     base = tau >> 16
     frac = tau & 0xFFFF
     in_record = (tau >= 0) & (base <= cfg.samples - 2)
-    in_aperture, w, u = apodization(sc, p["a"], p["gm"], p["lead"], page.window)
+    in_aperture, w, u = apodization(sc, p["a"], p["h"], p["gm"], p["lead"], page.window)
     enabled = np.broadcast_to(cfg.effective_mask()[None, None, :], tau.shape)
     live = in_record & in_aperture & enabled
     n0 = np.where(live, base, 0)
@@ -215,8 +217,9 @@ def reference(cfg, page, record, first_line):
     tau = t + np.sqrt((x - xc) ** 2 + (z - zc) ** 2)
     n0 = np.floor(tau)
     in_record = (tau >= 0) & (n0 + 1 <= cfg.samples - 1)
-    u = np.abs(sc - a) / h
-    in_aperture = u < 1.0
+    distance = np.abs(sc - a)
+    u = distance / h
+    in_aperture = distance < h
     table = page.window.astype(np.float64) / 65536.0
     pos = np.clip(u, 0.0, 1.0) * 32.0
     index = np.minimum(np.floor(pos).astype(np.int64), 31)

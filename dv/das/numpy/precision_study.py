@@ -68,8 +68,8 @@ def phase_to_2_12(tau, rho, psi20):
     return (EXACT_PHASE(tau, rho, psi20) >> 8) << 8
 
 
-def weight_to_2_8(sc, a, gm, lead, window):
-    inside, w, u = EXACT_APODIZATION(sc, a, gm, lead, window)
+def weight_to_2_8(sc, a, h, gm, lead, window):
+    inside, w, u = EXACT_APODIZATION(sc, a, h, gm, lead, window)
     return inside, (w >> 8) << 8, u
 
 
