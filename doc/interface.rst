@@ -238,8 +238,9 @@ Throughput
 ~~~~~~~~~~
 
 With the write port unstalled, ``s_axis_tready_o`` stays high after ENABLE is set at every legal fixed
-configuration, for any number of back-to-back groups and frames. A commit may cost a single stall at the
-frame boundary where it applies:
+configuration, for any number of back-to-back groups and frames. A commit can stall the input more than once
+after the frame boundary where it applies. The stalls of one commit add up to at most the sum of the rows that
+apply:
 
 .. list-table::
    :header-rows: 1
@@ -439,8 +440,8 @@ Counters
 
 The six counters are 32 bits wide and saturate at 0xFFFFFFFF. Any write to a counter's address clears it,
 whatever the data and strobes, and completes without an error. Counters and status bits are updated a few
-cycles after the event at the port that causes them, and that latency is not specified, so software and tests
-must not depend on the exact cycle.
+cycles after the event at the port that causes them, and software and tests must not depend on the exact
+latency. It is at most 8 cycles.
 
 Configuration and commit
 ------------------------
@@ -466,7 +467,7 @@ next, so COMMIT and STATUS[1] read 1 for one cycle. The legality register descri
 in the cycle after a shadow write, so a pending request neither applies nor is refused in that cycle. A legal pending request applies in one clock edge,
 which copies the shadows to the active set and clears the pending bit:
 
-* while ENABLE is 0, on the edge after the request is written,
+* while ENABLE is 0, on the next edge (after the request is written, or after the write that clears ENABLE),
 * while ENABLE is 1, on the edge that accepts the group start opening slot 0 of a frame. That group's framing
   check and context already use the new set.
 
@@ -498,7 +499,8 @@ Requests meeting in one cycle
    * - Coefficient write and a page capture by the ingest
      - The capture counts, so the write is refused
    * - Beat accepted on the edge that completes a write clearing ENABLE
-     - The beat belongs to the frame, which is then aborted. No beat is accepted after that edge.
+     - The beat belongs to the frame, which is then aborted. No beat is accepted after that edge. If that beat
+       ends the frame's last slot, the frame is complete and is reported done without ABORTED.
 
 Coefficient store
 -----------------
@@ -531,10 +533,10 @@ Reset
 -----
 
 ``rst_ni`` resets the whole block, which has one clock domain. Every control register returns to its reset
-value, every transfer in flight is lost, and the coefficient store keeps its contents. While ``rst_ni`` is low
-``s_axis_tready_o``, ``m_axi_awvalid_o``, ``m_axi_wvalid_o``, ``m_axi_bready_o``, ``pready_o`` and both
-interrupts are low. The AXI slave and the stream source must be reset with the block, because bursts in flight
-are abandoned.
+value and the active set holds the shadows' reset values. Every transfer in flight is lost, and the
+coefficient store keeps its contents. While ``rst_ni`` is low ``s_axis_tready_o``, ``m_axi_awvalid_o``,
+``m_axi_wvalid_o``, ``m_axi_bready_o``, ``pready_o`` and both interrupts are low. The AXI slave and the stream
+source must be reset with the block, because bursts in flight are abandoned.
 
 ``pready_o`` rises on the first clock edge at which ``rst_ni`` is high, and no access after that edge has a
 wait state. A transfer whose setup phase fell in reset and whose master waits in the access phase across that

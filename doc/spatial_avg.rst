@@ -219,7 +219,7 @@ cycles plus one cycle for each first-line write that shares the port, while the 
 E·G ≥ 4·G cycles to arrive, so the flush is always finished first. This also holds at commits that change Ka,
 Kl, B or F, or that raise G.
 
-A commit that lowers G can stall the input once. In the worst case the old frame's last line is long and the
+A commit that lowers G can stall the input. In the worst case the old frame's last line is long and the
 new lines are short (E = 4, G = 1,024, B = 1 committed to E = 16, G = 16, B = 16). The flush of the old line
 emits G_old results while a new line takes only E_new·G_new cycles, so the new frame's second line is held
 behind the flush. The post-processing unit then holds the flushed line until it has left at one record per

@@ -350,8 +350,8 @@ Counters
 
 The four counters are 32 bits wide and saturate at 0xFFFFFFFF. Any write to a counter's address clears it,
 whatever the data and strobes, and completes without an error. Counters and status bits are updated a few
-cycles after the event at the port that causes them, and that latency is not specified, so software and tests
-must not depend on the exact cycle.
+cycles after the event at the port that causes them, and software and tests must not depend on the exact
+latency. It is at most 8 cycles.
 
 Configuration and commit
 ------------------------
