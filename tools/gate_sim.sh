@@ -11,11 +11,13 @@ case $block in
     out=${GATE_OUT:-build/netcheck/gate}
     top=cfi_top
     synth=(gatesyn tools/synth.tcl "$out/synth" "$threads")
+    check_timing=1
     ;;
   ecf)
     out=${GATE_OUT:-build/netcheck/gate_ecf}
     top=cfi_ecf_top
     synth=(gatesyn tools/synth_ecf.tcl "$out/synth" "$threads")
+    check_timing=0
     ;;
   *)
     echo "FAIL unknown block $block"
@@ -24,8 +26,10 @@ case $block in
 esac
 mkdir -p "$out"
 
+timing_status=0
 if [ -z "$netlist" ]; then
   mkdir -p "$out/synth"
+  rm -f "$out/synth"/*.rpt "$out/synth/$top.v"
   start=$SECONDS
   if ! "${synth[@]}" >"$out/synth/synth.log" 2>&1; then
     tail -20 "$out/synth/synth.log"
@@ -33,6 +37,10 @@ if [ -z "$netlist" ]; then
     exit 1
   fi
   echo "synthesis: $((SECONDS - start))s, $(cat "$out/synth/area.rpt")"
+  # a missed clock fails the run, and the netlist is still simulated
+  if [ "$check_timing" = 1 ] && ! bash tools/synth_check.sh "$out/synth"; then
+    timing_status=1
+  fi
   netlist=$out/synth/$top.v
 fi
 [ -f "$netlist" ] || { echo "FAIL no netlist $netlist"; exit 1; }
@@ -82,7 +90,7 @@ run_listed() {
   run "$name" -f "$flist" --top "$top" --seed "$seed" $plusargs
 }
 
-status=0
+status=$timing_status
 if [ "$block" = cfi ]; then
   run reset_x dv/gate/tb_reset_x.sv --top tb_reset_x --seed 1 || status=1
   run_listed dv/tests.list top_smoke || status=1

@@ -5,5 +5,6 @@ SYNTH ?= gatesyn
 RUN_TESTS ?= bash tools/run_tests.sh
 ELAB ?= bash tools/elab.sh
 SYNTH_RUN ?= gatesyn tools/synth.tcl
+SYNTH_CHECK ?= bash tools/synth_check.sh
 SYNTH_UNIT_RUN ?= gatesyn tools/synth_unit.tcl
 SYNTH_ECF_RUN ?= bash tools/synth_ecf.sh
