@@ -49,16 +49,18 @@ tables:
 
 synth: synth-cfi synth-ecf
 
-# one block's synthesis at the slow corner: reports in build/synth (color flow) or build/synth_ecf
+# one block's synthesis at the slow corner: reports in build/synth (color flow) or build/synth_ecf. Each fails
+# on a missed clock.
 synth-cfi: SYNTH_OUT = build/synth
 synth-cfi:
 	mkdir -p $(SYNTH_OUT)
+	rm -f $(SYNTH_OUT)/*.rpt $(SYNTH_OUT)/cfi_top.v
 	$(SYNTH_RUN) $(SYNTH_OUT) $$(nproc) > $(SYNTH_OUT)/synth.log 2>&1 \
 	  || { tail -20 $(SYNTH_OUT)/synth.log; exit 1; }
 	cat $(SYNTH_OUT)/area.rpt
 	head -3 $(SYNTH_OUT)/timing.rpt
 	cat $(SYNTH_OUT)/units.rpt
-	grep -c '^Endpoint' $(SYNTH_OUT)/timing.rpt || true
+	$(SYNTH_CHECK) $(SYNTH_OUT)
 
 # the eigenvector clutter filter with its units kept, on 4 threads by default, timed as one netlist; fails on a
 # missed clock
