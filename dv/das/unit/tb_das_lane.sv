@@ -122,6 +122,8 @@ module tb_das_lane;
     string reason;
     longint tau;
     real tau_double;
+    longint distance;
+    longint width;
     longint offset;
     longint weight;
     longint v_i;
@@ -212,11 +214,10 @@ module tb_das_lane;
     return position;
   endfunction
 
-  // reciprocal of the half-width for one focal point
-  function automatic void half_width(longint alpha, longint range, longint minimum, output longint gm,
-                                     output int shift);
+  // half-width and its reciprocal for one focal point
+  function automatic void half_width(longint alpha, longint range, longint minimum, output longint width,
+                                     output longint gm, output int shift);
     longint product;
-    longint width;
     longint normalized;
     product = (alpha * range) >>> 14;
     width = product > minimum ? product : minimum;
@@ -282,6 +283,8 @@ module tb_das_lane;
     // aperture
     distance = longint'(position.s) - longint'(value.a);
     if (distance < 0) distance = -distance;
+    result.distance = distance;
+    result.width = longint'(value.half_width);
     result.offset = (distance * longint'(value.recip)) >>> (int'(value.recip_shift) + 4);
 
     result.zero = 1'b1;
@@ -291,10 +294,12 @@ module tb_das_lane;
       result.reason = "masked";
       return result;
     end
-    if (result.offset >= 65536) begin
+    if (distance >= result.width) begin
       result.reason = "aperture";
       return result;
     end
+    if (result.offset >= 65536)
+      fail($sformatf("bench: D = %0d below H = %0d gives U = %0d", distance, result.width, result.offset));
     if (result.tau < 0) begin
       result.reason = "before_record";
       return result;
@@ -546,6 +551,7 @@ module tb_das_lane;
     real a;
     real range;
     real transmit;
+    longint width;
     longint gm;
     int shift;
     geometry = page_geometry[page];
@@ -641,7 +647,8 @@ module tb_das_lane;
     value.psi = PhaseW'($urandom());
     value.a = CoordW'(coord(a));
     half_width(longint'($urandom_range(16'hFFFF)), coord(range), longint'($urandom_range(32'h1000, 32'h80000)),
-               gm, shift);
+               width, gm, shift);
+    value.half_width = HalfWidthW'(width);
     value.recip = RecipW'(gm);
     value.recip_shift = RecipShiftW'(shift);
 
@@ -666,17 +673,28 @@ module tb_das_lane;
     return (distance * longint'(value.recip)) >>> (int'(value.recip_shift) + 4);
   endfunction
 
-  // moves the aperture centre so that U of lane k sits just below or at the edge
-  function automatic void place_on_edge(inout cfi_das_issue_t value, input int k, bit at_edge);
+  // moves the aperture centre so that D of lane k is the half-width plus a few LSB, on either side
+  function automatic void place_on_edge(inout cfi_das_issue_t value, input int k, int beyond);
     cfi_das_pos_t position;
     longint distance;
     position = positions[k][value.tag.page][value.tag.slot];
-    distance = ((longint'(1) <<< (int'(value.recip_shift) + 20)) + longint'(value.recip) - 1) / longint'(value.recip);
-    while (distance > 0 && offset_for(value, distance - 1) >= 65536) distance--;
-    while (offset_for(value, distance) < 65536) distance++;
-    if (!at_edge) distance--;
-    if (longint'(position.s) - distance >= -(longint'(1) <<< 27)) value.a = CoordW'(longint'(position.s) - distance);
+    distance = longint'(value.half_width) + longint'(beyond);
+    if ($urandom_range(1) && longint'(position.s) + distance < (longint'(1) <<< 27))
+      value.a = CoordW'(longint'(position.s) + distance);
+    else if (longint'(position.s) - distance >= -(longint'(1) <<< 27))
+      value.a = CoordW'(longint'(position.s) - distance);
     else value.a = CoordW'(longint'(position.s) + distance);
+  endfunction
+
+  // a half-width of exactly width, with alpha 0 so that h_min gives it
+  function automatic void set_half_width(inout cfi_das_issue_t value, input longint width);
+    longint actual;
+    longint gm;
+    int shift;
+    half_width(0, 0, width, actual, gm, shift);
+    value.half_width = HalfWidthW'(actual);
+    value.recip = RecipW'(gm);
+    value.recip_shift = RecipShiftW'(shift);
   endfunction
 
   // moves T so that tau of lane k is exactly the given value
@@ -694,9 +712,11 @@ module tb_das_lane;
 
   // a point whose aperture admits lane k with a wide half-width
   function automatic void open_aperture(inout cfi_das_issue_t value, input int k);
+    longint width;
     longint gm;
     int shift;
-    half_width(longint'(16'h4000), longint'(1) <<< 27, longint'(32'h1000), gm, shift);
+    half_width(longint'(16'h4000), longint'(1) <<< 27, longint'(32'h1000), width, gm, shift);
+    value.half_width = HalfWidthW'(width);
     value.recip = RecipW'(gm);
     value.recip_shift = RecipShiftW'(shift);
     value.a = positions[k][value.tag.page][value.tag.slot].s;
@@ -738,13 +758,20 @@ module tb_das_lane;
         end
         4: begin
           set_channel(value, k, 1'b1);
-          place_on_edge(value, k, 1'b0);
+          place_on_edge(value, k, -1);
           label = {label, " u_below_one"};
         end
         5: begin
           set_channel(value, k, 1'b1);
-          place_on_edge(value, k, 1'b1);
+          place_on_edge(value, k, 0);
           label = {label, " u_at_one"};
+        end
+        11: begin
+          set_channel(value, k, 1'b1);
+          place_on_edge(value, k, int'($urandom_range(0, 4)) - 2);
+          if (!place_tau(value, k, longint'($urandom_range(0, (record_samples[half] - 1) * TauUnit - 1))))
+            set_channel(value, k, 1'b0);
+          label = {label, " near_edge"};
         end
         6: begin
           open_aperture(value, k);
@@ -761,6 +788,33 @@ module tb_das_lane;
       if ($urandom_range(7) == 0) queue_idle_issues($urandom_range(1, 3));
     end
   endfunction
+
+  // Channels at D = H - 1, H and H + 1 for half-widths that are not powers of two and for two that are, with
+  // a rectangular window on page 0 and a Hamming window on page 1, whose last entries are not zero.
+  task automatic edge_ties(int half);
+    longint widths[$];
+    drain();
+    make_window(0, WinRect);
+    make_window(1, WinHamming);
+    widths = '{longint'('h30000), longint'('h50000), longint'('h30001), longint'('h1001), longint'('h4_0403),
+               longint'('h7FF_FFFF), longint'('h40000), longint'('h1000)};
+    repeat (4) widths.push_back(longint'($urandom_range(32'h1001, 32'h7FF_FFFE)) | 1);
+    foreach (widths[i])
+      for (int page = 0; page < Pages; page++)
+        for (int k = 0; k < LanesTested; k++)
+          for (int beyond = -1; beyond <= 1; beyond++) begin
+            cfi_das_issue_t value;
+            string label;
+            value = focal_point(page, half, $urandom_range(1), label);
+            set_half_width(value, widths[i]);
+            set_channel(value, k, 1'b1);
+            place_on_edge(value, k, beyond);
+            if (!place_tau(value, k, longint'($urandom_range(0, (record_samples[half] - 1) * TauUnit - 1))))
+              fail("bench: edge point not placed on the record");
+            queue_issue(value, page == 0 ? "edge rect" : "edge hamming");
+          end
+    drain();
+  endtask
 
   // focal points whose tested channels all contribute zero, for buffers that hold no record
   function automatic void queue_zero_batch(int count);
@@ -781,6 +835,7 @@ module tb_das_lane;
           1: begin
             set_channel(value, k, 1'b1);
             value.a = CoordW'(longint'(positions[k][page][slot].s) > 0 ? -(longint'(1) <<< 27) : (longint'(1) <<< 27) - 1);
+            value.half_width = HalfWidthW'(HalfWidthMin);
             value.recip = RecipW'(1 << 20);
             value.recip_shift = RecipShiftW'(12);
           end
@@ -815,9 +870,11 @@ module tb_das_lane;
     n0 = result.tau >>> 16;
     distance = longint'(position.s) - longint'(value.a);
     if (distance < 0) distance = -distance;
+    result.distance = distance;
+    result.width = longint'(value.half_width);
     result.offset = offset_for(value, distance);
     if (!value.mask[LaneUnderTest[k]+Lanes*value.tag.slot]) result.reason = "masked";
-    else if (result.offset >= 65536) result.reason = "aperture";
+    else if (distance >= result.width) result.reason = "aperture";
     else if (result.tau < 0) result.reason = "before_record";
     else if (n0 > longint'(value.samples) - 2) result.reason = "past_record";
     else result.reason = "inside";
@@ -956,8 +1013,22 @@ module tb_das_lane;
     if (value.reason == "inside" && value.tau == (value.samples - 1) * TauUnit - 1) category["last_sample"]++;
     if (value.reason == "past_record" && value.tau == (value.samples - 1) * TauUnit) category["one_past_last"]++;
     if (value.reason == "before_record" && value.tau >= -3) category["just_before_first"]++;
-    if (value.reason == "aperture" && value.offset < 65536 + 16) category["u_at_one"]++;
-    if (value.reason != "masked" && value.offset >= 65536 - 16 && value.offset < 65536) category["u_below_one"]++;
+    if (value.reason == "aperture" && value.distance == value.width) begin
+      category["u_at_one"]++;
+      if ((value.width & (value.width - 1)) != 0) category["u_at_one, H not a power of two"]++;
+    end
+    if (value.reason == "aperture" && value.distance == value.width + 1) category["u_one_past"]++;
+    if (value.reason != "masked" && value.reason != "aperture" && value.distance == value.width - 1) begin
+      category["u_below_one"]++;
+      if (value.offset == 65535) category["u_below_one, U = 2^16 - 1"]++;
+    end
+    if (label == "edge rect" || label == "edge hamming") begin
+      if (value.distance == value.width && value.reason == "aperture")
+        category[{label, (value.width & (value.width - 1)) != 0 ? " at H" : " at H a power of two"}]++;
+      if (value.distance == value.width - 1 && value.reason == "inside" && value.weight != 0 &&
+          (value.out_re != 0 || value.out_im != 0))
+        category[{label, " one inside, weighted"}]++;
+    end
     if (label.len() >= 15 && label.substr(label.len() - 15, label.len() - 1) == "reader_handover")
       category[{"reader_handover ", value.reason}]++;
     if (label.len() >= 15 && label.substr(label.len() - 15, label.len() - 1) == "writer_handover")
@@ -1125,6 +1196,7 @@ module tb_das_lane;
     drain();
     queue_batch(0, 400);
     drain();
+    edge_ties(0);
 
     reset_in_traffic(0);
     reset_in_traffic(1);
@@ -1148,7 +1220,11 @@ module tb_das_lane;
     begin
       string needed[$];
       needed = '{"masked", "aperture", "before_record", "past_record", "inside", "first_sample", "last_sample",
-                 "one_past_last", "just_before_first", "u_below_one", "u_at_one", "point unwritten",
+                 "one_past_last", "just_before_first", "u_below_one", "u_at_one", "u_one_past",
+                 "u_at_one, H not a power of two", "u_below_one, U = 2^16 - 1", "edge rect at H",
+                 "edge hamming at H", "edge rect at H a power of two", "edge hamming at H a power of two",
+                 "edge rect one inside, weighted", "edge hamming one inside, weighted", "point near_edge",
+                 "point unwritten",
                  "point phased", "point convex", "point flat", "point flat_steered", "point far_off",
                  "point corner", "point random", "reader_handover inside", "writer_handover inside",
                  "resets in traffic"};
