@@ -53,6 +53,8 @@ class cfi_das_tb_coverage;
   bit zero;
   int access;
   int reset_kind;
+  int edge_offset;
+  bit edge_power;
 
   covergroup cfg_cg;
     cp_channels: coverpoint channels {
@@ -185,6 +187,17 @@ class cfi_das_tb_coverage;
     }
   endgroup
 
+  // aperture offset D against the half-width H, for channels within one LSB of the edge
+  covergroup edge_cg;
+    cp_offset: coverpoint edge_offset {
+      bins one_inside = {-1};
+      bins tie = {0};
+      bins one_outside = {1};
+    }
+    cp_power: coverpoint edge_power {bins other = {0}; bins power_of_two = {1};}
+    x_offset_power: cross cp_offset, cp_power;
+  endgroup
+
   covergroup reset_cg;
     cp_reset: coverpoint reset_kind {
       bins idle = {0};
@@ -203,6 +216,7 @@ class cfi_das_tb_coverage;
     output_cg = new();
     register_cg = new();
     reset_cg = new();
+    edge_cg = new();
   endfunction
 
   function void sample_cfg(cfi_das_cfg_t cfg, int geometry_kind, int window_kind);
@@ -266,10 +280,51 @@ class cfi_das_tb_coverage;
     reset_cg.sample();
   endfunction
 
+  // Every enabled channel of a firing that lies within one LSB of its aperture edge while its read position is
+  // inside the record, from the page as loaded; returns the number of ties (D = H).
+  function int sample_edges(cfi_das_cfg_t cfg, cfi_das_tb_page page, int first);
+    int ties;
+    ties = 0;
+    for (int m = 0; m < int'(cfg.lines); m++) begin
+      logic [31:0] fields[LineFields];
+      int entry;
+      entry = (first + m) % LineEntries;
+      foreach (fields[f]) fields[f] = page.words.exists(entry * 16 + f) ? page.words[entry*16+f] : '0;
+      for (int k = 0; k < int'(cfg.depth); k++) begin
+        longint a;
+        longint h;
+        longint gm;
+        int lead;
+        a = cfi_das_model_arith::step(fields[FieldA0], fields[FieldAs], k);
+        cfi_das_model_arith::recip(cfi_das_model_arith::step(fields[FieldR0], fields[FieldRs], k),
+                                   longint'(cfg.alpha), longint'(cfg.half_width_min), h, gm, lead);
+        for (int c = 0; c < int'(cfg.channels); c++) begin
+          longint distance;
+          longint tau;
+          if (!cfg.mask[c]) continue;
+          distance = cfi_das_model_arith::coord(32'(page.s[c])) - a;
+          if (distance < 0) distance = -distance;
+          if (distance < h - 1 || distance > h + 1) continue;
+          tau = cfi_das_model_arith::read_position(cfi_das_model_arith::step(fields[FieldX0], fields[FieldSx], k),
+                                                   cfi_das_model_arith::step(fields[FieldZ0], fields[FieldSz], k),
+                                                   cfi_das_model_arith::step(fields[FieldT0], fields[FieldTs], k),
+                                                   cfi_das_model_arith::coord(32'(page.x[c])),
+                                                   cfi_das_model_arith::coord(32'(page.z[c])));
+          if (tau < 0 || (tau >>> 16) > longint'(cfg.samples) - 2) continue;
+          edge_offset = int'(distance - h);
+          edge_power = (h & (h - 1)) == 0;
+          edge_cg.sample();
+          if (distance == h) ties++;
+        end
+      end
+    end
+    return ties;
+  endfunction
+
   function void report();
-    $display("coverage: configuration %0.1f%%, events %0.1f%%, races %0.1f%%, flow %0.1f%%, output %0.1f%%, registers %0.1f%%, resets %0.1f%%",
+    $display("coverage: configuration %0.1f%%, events %0.1f%%, races %0.1f%%, flow %0.1f%%, output %0.1f%%, registers %0.1f%%, resets %0.1f%%, aperture edge %0.1f%%",
              cfg_cg.get_coverage(), event_cg.get_coverage(), race_cg.get_coverage(), flow_cg.get_coverage(),
-             output_cg.get_coverage(), register_cg.get_coverage(), reset_cg.get_coverage());
+             output_cg.get_coverage(), register_cg.get_coverage(), reset_cg.get_coverage(), edge_cg.get_coverage());
   endfunction
 
 endclass

@@ -219,6 +219,39 @@ class cfi_das_tb_geometry;
     end
   endfunction
 
+  static function longint round_to(longint value, longint unit);
+    return value >= 0 ? (value + unit / 2) / unit * unit : -((-value + unit / 2) / unit * unit);
+  endfunction
+
+  // Puts the array coordinates, and the aperture centre and range of lines first .. first + count - 1, on one
+  // grid of half the pitch (a multiple of 2^-5 sample). With ALPHA = 0.5 and h_min on the grid, offsets and
+  // half-widths then meet exactly wherever an aperture edge falls inside the array. Returns the grid in units
+  // of 2^-16 samples.
+  static function longint edge_grid(cfi_das_tb_page page, int channels, int first, int count);
+    longint grid;
+    longint pitch;
+    pitch = longint'($signed(page.s[1])) - longint'($signed(page.s[0]));
+    if (pitch < 0) pitch = -pitch;
+    grid = round_to(pitch / 2, 2048);
+    if (grid < 2048) grid = 2048;
+    for (int c = 0; c < ChannelsMax; c++) page.s[c] = CoordW'(longint'(2 * c - (channels - 1)) * grid);
+    for (int m = 0; m < count; m++) begin
+      int entry;
+      longint range_step;
+      entry = ((first + m) % LineEntries) * 16;
+      page.words[entry+FieldA0] =
+          32'(CoordW'(round_to(longint'($signed(page.words[entry+FieldA0][CoordW-1:0])), grid)));
+      page.words[entry+FieldAs] = 32'(round_to(longint'($signed(page.words[entry+FieldAs])), grid * 4096));
+      page.words[entry+FieldR0] =
+          32'(CoordW'(round_to(longint'($signed(page.words[entry+FieldR0][CoordW-1:0])), 2 * grid)));
+      range_step = round_to(longint'($signed(page.words[entry+FieldRs])), 2 * grid * 4096);
+      if (range_step == 0) range_step = 2 * grid * 4096;
+      page.words[entry+FieldRs] = 32'(range_step);
+    end
+    page.label = {page.label, $sformatf(" edge grid %0d/65536", grid)};
+    return grid;
+  endfunction
+
   // a whole page for a set: elements, window and the lines of the firings that use it
   static function cfi_das_tb_page physical(cfi_das_tb_geometry_e kind, cfi_das_cfg_t cfg, int first,
                                            cfi_das_tb_window_e window_kind, real fit = 1.0);

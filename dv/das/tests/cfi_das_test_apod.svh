@@ -64,6 +64,127 @@ class cfi_das_test_apod extends cfi_das_test_base;
       error("apod: too few samples carry a weight, so the band is not reached");
   endtask
 
+  // One channel on the aperture edge. C = 4 with element c at x = s = c samples, one line straight down from
+  // the origin (z0 = r0 = 4 samples, steps of half a sample) and α = 0, so that h = h_min at every depth. The
+  // record is zero except channel 3 at I = 8000, and the aperture centre or channel 3's array coordinate puts
+  // it at D = H - 1, H or H + 1 LSB. Each variant is a firing of 16 samples after a commit while disabled.
+  task edge_tie();
+    int widths[$];
+    int centres[$];
+    int coordinates[$];
+    cfi_das_tb_window_e windows[$];
+    int ties;
+    int weighted;
+
+    // h_min, aperture centre, s of channel 3, window
+    widths = '{'h30000, 'h30000, 'h30000, 'h30000, 'h30000, 'h30000, 'h40000, 'h40000, 'h40000, 'h50000, 'h50000};
+    centres = '{0, 0, 0, 0, 0, 'h60000, -'h10000, -'h10000 + 1, -'h10000 - 1, -'h20000, -'h20000 + 1};
+    coordinates = '{'h30000, 'h30000, 'h2FFFF, 'h2FFFF, 'h30001, 'h30000, 'h30000, 'h30000, 'h30000, 'h30000,
+                    'h30000};
+    windows = '{WindowRect, WindowHamming, WindowRect, WindowHamming, WindowHamming, WindowHamming, WindowRect,
+                WindowHamming, WindowRect, WindowHamming, WindowHamming};
+    env.write_reg(RegIrqEnable, 32'h3F);
+    ties = 0;
+    weighted = 0;
+    foreach (widths[v]) begin
+      cfi_das_cfg_t cfg;
+      cfi_das_tb_page page;
+      cfi_das_tb_record record;
+      logic [31:0] fields[LineFields];
+      int entries[$];
+      int refused;
+      int distance;
+      string what;
+      cfg = cfi_das_tb_cfg::fixed(4, 64, 1, 16);
+      cfg.rho = 0;
+      cfg.alpha = 0;
+      cfg.half_width_min = HalfWidthW'(widths[v]);
+      cfg.shift = 0;
+      cfg.mask = '1;
+      page = new();
+      for (int c = 0; c < ChannelsMax; c++) begin
+        page.x[c] = c < 4 ? cfi_das_tb_fixed::coord(real'(c)) : cfi_das_tb_fixed::coord(500.0);
+        page.z[c] = '0;
+        page.s[c] = page.x[c];
+      end
+      page.s[3] = CoordW'(coordinates[v]);
+      cfi_das_tb_geometry::windows(windows[v], page);
+      foreach (fields[f]) fields[f] = '0;
+      fields[FieldZ0] = 32'h0004_0000;
+      fields[FieldR0] = 32'h0004_0000;
+      fields[FieldA0] = 32'(CoordW'(centres[v]));
+      fields[FieldSz] = cfi_das_tb_fixed::step(0.5);
+      fields[FieldTs] = cfi_das_tb_fixed::step(0.5);
+      fields[FieldRs] = cfi_das_tb_fixed::step(0.5);
+      page.set_line(0, fields);
+      entries = '{0};
+      distance = coordinates[v] - centres[v];
+      if (distance < 0) distance = -distance;
+      what = $sformatf("H %05h D %05h (H %s) %s window", widths[v], distance,
+                       distance == widths[v] ? "exactly" : distance < widths[v] ? "- 1" : "+ 1",
+                       windows[v] == WindowRect ? "rectangular" : "Hamming");
+
+      env.wait_drained();
+      env.disable_block();
+      env.load_page(0, page, ChannelsMax, entries, refused);
+      if (refused != 0) error($sformatf("apod edge: %0d page writes refused", refused));
+      env.window_kind = windows[v];
+      env.program_cfg(cfg);
+      env.commit();
+      env.enable();
+
+      record = new(4, 64);
+      foreach (record.iq[i]) record.iq[i] = i % 4 == 3 ? {16'd0, 16'd8000} : '0;
+      env.coverage.sample_cfg(cfg, GeometryLinear, windows[v]);
+      ties += env.coverage.sample_edges(cfg, page, 0);
+      env.scoreboard.keep = 1;
+      env.scoreboard.kept.delete();
+      env.scoreboard.kept_firings.delete();
+      env.send(cfi_das_tb_source::firing(record, 0, 1'b0));
+      env.wait_drained();
+      env.scoreboard.keep = 0;
+
+      // each sample against the model's weight for channel 3, and directly against 8000 times that weight
+      if (env.scoreboard.kept.size() != 16)
+        error($sformatf("apod edge %s: %0d samples out, 16 expected", what, env.scoreboard.kept.size()));
+      foreach (env.scoreboard.kept[k]) begin
+        cfi_das_model_point_t point;
+        logic [31:0] seen;
+        longint u;
+        longint w;
+        bit admitted;
+        int expected_i;
+        int seen_i;
+        int seen_q;
+        point = cfi_das_model_arith::point(cfg, env.model.pages[0], 0, k);
+        admitted = cfi_das_model_arith::weight(longint'($signed(page.s[3])), point.a, point.h, point.gm, point.lead,
+                                             env.model.pages[0], u, w);
+        seen = env.scoreboard.kept[k];
+        seen_i = int'($signed(seen[15:0]));
+        seen_q = int'($signed(seen[31:16]));
+        if (admitted != (distance < widths[v]))
+          error($sformatf("apod edge %s: the model puts channel 3 %s the aperture at depth %0d", what,
+                          admitted ? "inside" : "outside", k));
+        if (!admitted) begin
+          if (seen !== '0)
+            error($sformatf("apod edge %s: depth %0d is %08h, expected zero", what, k, seen));
+        end else begin
+          expected_i = cfi_das_tb_fixed::round_real(8000.0 * real'(w) / 65536.0);
+          if (w == 0 || seen_i - expected_i > 2 || expected_i - seen_i > 2 || seen_q > 2 || seen_q < -2)
+            error($sformatf("apod edge %s: depth %0d is (%0d, %0d), expected about (%0d, 0) from weight %0d", what, k,
+                            seen_i, seen_q, expected_i, w));
+          else weighted++;
+        end
+      end
+      $display("apod edge: %s, samples %08h to %08h", what, env.scoreboard.kept.size() > 0 ? env.scoreboard.kept[0] : 0,
+               env.scoreboard.kept.size() > 0 ? env.scoreboard.kept[$] : 0);
+    end
+    $display("apod edge: %0d ties at the port, %0d weighted samples one LSB inside", ties, weighted);
+    if (ties != 16 * 5) error($sformatf("apod edge: %0d ties, %0d arranged", ties, 16 * 5));
+    if (weighted != 16 * 4) error($sformatf("apod edge: %0d weighted samples one LSB inside, %0d expected", weighted,
+                                            16 * 4));
+  endtask
+
   task body();
     cfi_das_cfg_t cfg;
     cfi_das_tb_page page;
@@ -73,6 +194,10 @@ class cfi_das_test_apod extends cfi_das_test_base;
     real middle;
     if ($test$plusargs("reciprocal")) begin
       reciprocal();
+      return;
+    end
+    if ($test$plusargs("edge_tie")) begin
+      edge_tie();
       return;
     end
     cfg = cfi_das_tb_cfg::fixed(arg("channels", 64), arg("samples", 256), 16, arg("depth", 512));

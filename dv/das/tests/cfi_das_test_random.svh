@@ -1,6 +1,7 @@
 // Rounds of random sets on alternating pages, each committed while enabled so that it applies at a firing
 // start, with random geometry, data, first lines, group bits, masks, backpressure and gaps, and now and then a
-// firing cut short, a first line past the table or stray beats.
+// firing cut short, a first line past the table or stray beats. With +edge_grid=N, N % of the rounds put the
+// array coordinates and the apertures on one grid, so that some channels fall exactly on an aperture edge.
 class cfi_das_test_random extends cfi_das_test_base;
 
   cfi_das_tb_cfg random_cfg;
@@ -61,12 +62,16 @@ class cfi_das_test_random extends cfi_das_test_base;
     int rounds;
     int faults;
     int disables;
+    int edge_grid;
+    int ties;
     bit enabled;
     cfi_das_cfg_t last_cfg;
     int last_first;
     rounds = arg("rounds", 6);
     faults = arg("faults", 15);
     disables = arg("disables", 0);
+    edge_grid = arg("edge_grid", 0);
+    ties = 0;
     exact = 1;
     random_cfg = new();
     random_cfg.max_beats = arg("max_beats", 1024);
@@ -98,7 +103,25 @@ class cfi_das_test_random extends cfi_das_test_base;
       window = cfi_das_tb_window_e'($urandom_range(WindowRect, WindowRandom));
       first = $urandom_range(0, LineEntries - int'(cfg.lines));
       fit = cfi_das_tb_fixed::uniform(0.6, 1.3);
-      page = cfi_das_tb_geometry::physical(kind, cfg, first, window, fit);
+
+      // The grid takes the regular array kinds only, whose array coordinates have one pitch, and windows whose
+      // last entry is not zero, so that a channel kept on the edge changes the sample.
+      if (edge_grid > 0 && $urandom_range(0, 99) < edge_grid) begin
+        longint grid;
+        kind = cfi_das_tb_geometry_e'($urandom_range(GeometryLinear, GeometryConvex));
+        case ($urandom_range(0, 2))
+          0: window = WindowRect;
+          1: window = WindowHamming;
+          default: window = WindowRandom;
+        endcase
+        page = cfi_das_tb_geometry::physical(kind, cfg, first, window, fit);
+        grid = cfi_das_tb_geometry::edge_grid(page, int'(cfg.channels), first, int'(cfg.lines));
+        cfg.alpha = 16'h2000;
+        cfg.half_width_min = HalfWidthW'(grid * $urandom_range(2, 16));
+        ties += env.coverage.sample_edges(cfg, page, first);
+      end else begin
+        page = cfi_das_tb_geometry::physical(kind, cfg, first, window, fit);
+      end
       $display("random: round %0d %s, lines from %0d, %s", round, cfi_das_tb_cfg::text(cfg), first, page.label);
       env.load_for(cfg, page, first);
       env.program_cfg(cfg);
@@ -154,6 +177,10 @@ class cfi_das_test_random extends cfi_das_test_base;
     env.wait_drained();
     traffic_done = 1;
     env.wait_cycles(400);
+    if (edge_grid > 0) begin
+      $display("random: %0d channels on an aperture edge inside their record over the grid rounds", ties);
+      if (ties == 0) error("random: the grid rounds put no channel on an aperture edge");
+    end
     if (!exact) begin
       $display("random: ENABLE cleared in some rounds, %0d firings out, counters checked by the model only",
                env.scoreboard.firings_seen);
