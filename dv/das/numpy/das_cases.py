@@ -43,11 +43,17 @@ def rect_window():
     return np.full(33, 65536, dtype=np.int64)
 
 
+def hamming_window():
+    u = np.arange(33) / 32.0
+    return np.round(65536.0 * (0.54 + 0.46 * np.cos(np.pi * u))).astype(np.int64)
+
+
 class Scene:
     """An array, a transmit wave and M lines, all in samples (the distance sound travels in one sample period)."""
 
-    def __init__(self, kind, channels, rho, lines, depth, samples, angle_deg=0.0, start=8.0):
+    def __init__(self, kind, channels, rho, lines, depth, samples, angle_deg=0.0, start=8.0, snap=False):
         self.kind = kind
+        self.snap = snap
         self.channels = channels
         self.rho = rho
         self.lines = lines
@@ -95,6 +101,10 @@ class Scene:
                 result.append((origin, direction, 0.0))
             elif self.kind == "convex":
                 theta = self.angle + (j - m[-1]) * 0.5 * self.pitch / self.radius
+                if self.snap:
+                    # arc position on the half-pitch grid, so that aperture edges can fall exactly on elements
+                    grid = 0.5 * self.pitch
+                    theta = np.round(self.radius * theta / grid) * grid / self.radius
                 origin = np.array([self.radius * np.sin(theta), self.radius * np.cos(theta) - self.radius])
                 direction = np.array([np.sin(theta), np.cos(theta)])
                 result.append((origin, direction, self.radius * theta))
@@ -221,7 +231,7 @@ def choose_shift(cfg, page, record, first_line):
 def build(spec, rng):
     """One firing: configuration, page, first line, record and both outputs."""
     scene = Scene(spec["geometry"], spec["channels"], spec["rho"], spec["lines"], spec["depth"], spec["samples"],
-                  spec.get("angle", 0.0), spec.get("start", 8.0))
+                  spec.get("angle", 0.0), spec.get("start", 8.0), spec.get("snap", False))
     first_line = spec.get("first_line", 0)
     page = scene.page(spec.get("window", hann_window()))
     page.line = scene.entries(first_line)
@@ -320,7 +330,34 @@ CASES = [
          rho=2.0, angle=45.0, points=[(3, 16), (3, 48), (3, 80), (3, 112)]),
     dict(name="convex30_c32_m4_points", geometry="convex", channels=32, samples=384, lines=4, depth=128,
          rho=1.0, angle=30.0, points=[(3, 16), (3, 48), (3, 80), (3, 112)]),
+    dict(name="convex30_c32_m4_rho1_edge_ties", geometry="convex", channels=32, samples=256, lines=4, depth=112,
+         rho=1.0, angle=30.0, speckle=300, window=hamming_window(), snap=True),
 ]
+
+
+def edge_misses():
+    """Both NumPy models at the aperture edge: one channel at D = H, H - 1 and H + 1 LSB, windows with a nonzero
+    last entry, H of 3, 5 and 4 samples."""
+    misses = []
+    record = np.zeros((4, 64), dtype=np.complex128)
+    record[0] = 8000.0
+    for hmin in (0x30000, 0x50000, 0x40000):
+        for name, window in (("rectangular", rect_window()), ("Hamming", hamming_window())):
+            for offset in (-1, 0, 1):
+                cfg = dm.Config(4, 64, 1, 16, 0, 0, hmin, 0, mask=0x1)
+                page = dm.Page()
+                page.s[0] = hmin + offset
+                page.window[:] = window
+                page.line[0, dm.FIELDS.index("t0")] = 10 << 16
+                exact, _ = dm.beamform(cfg, page, record, 0)
+                double, _ = dm.reference(cfg, page, record, 0)
+                inside = offset < 0
+                expected = round(8000 * window[32] / 65536) if inside else 0
+                for label, out in (("bit-exact", exact), ("double", double)):
+                    if np.any(np.abs(out - expected) > (1.0 if inside else 0.0)):
+                        misses.append(f"{label} model at H {hmin:#x}, D = H {offset:+d}, {name} window: "
+                                      f"{out[0, 0]:.1f}, expected {expected}")
+    return misses
 
 
 def write_case(path, case):
@@ -357,6 +394,9 @@ def main():
     rng = np.random.default_rng(SEED)
     os.makedirs(CASE_DIR, exist_ok=True)
     failures = 0
+    for text in edge_misses():
+        print(f"  MISS aperture edge: {text}")
+        failures += 1
     names = []
     for spec in CASES:
         case = build(spec, rng)
