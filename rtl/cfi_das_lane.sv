@@ -124,6 +124,7 @@ module cfi_das_lane
       .page_i       (issue_i.tag.page),
       .element_s_i  (element.s),
       .center_i     (issue_i.a),
+      .half_width_i (issue_i.half_width),
       .recip_i      (issue_i.recip),
       .recip_shift_i(issue_i.recip_shift),
       .window_i     (window_i),

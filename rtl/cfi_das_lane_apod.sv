@@ -11,6 +11,7 @@ module cfi_das_lane_apod
     input  logic                                                          page_i,
     input  logic signed [     CoordW-1:0]                                 element_s_i,
     input  logic signed [     CoordW-1:0]                                 center_i,
+    input  logic        [ HalfWidthW-1:0]                                 half_width_i,
     input  logic        [     RecipW-1:0]                                 recip_i,
     input  logic        [RecipShiftW-1:0]                                 recip_shift_i,
     input  logic        [      Pages-1:0][WindowEntries-1:0][WindowW-1:0] window_i,
@@ -29,6 +30,7 @@ module cfi_das_lane_apod
   localparam int unsigned SlopeProdW = SlopeW + FracW + 1;
 
   logic [OffsetMagW-1:0] offset_q;
+  logic [HalfWidthW-1:0] half_width_q;
   logic [RecipW-1:0] recip_q;
   logic [ShiftAmountW-1:0] shift1_q;
   logic [ShiftAmountW-1:0] shift2_q;
@@ -38,7 +40,7 @@ module cfi_das_lane_apod
   logic [ProductW-1:0] product_q;
   logic [OffsetW-1:0] normalized_q;
   logic page_q[1:4];
-  logic aperture_q[4:Latency];
+  logic aperture_q[2:Latency];
   logic [WindowW-1:0] base_q[5:6];
   logic [WindowW-1:0] upper_q[5:6];
   logic [Latency:1] valid_q;
@@ -62,32 +64,35 @@ module cfi_das_lane_apod
   assign behind = center_i - element_s_i;
 
   always_ff @(posedge clk_i) begin
-    offset_q  <= ahead[CoordW] ? behind : OffsetMagW'(ahead);
-    recip_q   <= recip_i;
-    shift1_q  <= ShiftAmountW'(recip_shift_i) + ShiftAmountW'(ShiftBias);
+    offset_q <= ahead[CoordW] ? behind : OffsetMagW'(ahead);
+    half_width_q <= half_width_i;
+    recip_q <= recip_i;
+    shift1_q <= ShiftAmountW'(recip_shift_i) + ShiftAmountW'(ShiftBias);
     page_q[1] <= page_i;
   end
 
-  // offset times the reciprocal mantissa in two halves
+  // offset times the reciprocal mantissa in two halves, and the aperture from the exact half-width
   always_ff @(posedge clk_i) begin
     part_high_q <= offset_q[OffsetMagW-1:SplitW] * recip_q;
     part_low_q <= offset_q[SplitW-1:0] * recip_q;
+    aperture_q[2] <= offset_q < OffsetMagW'(half_width_q);
     shift2_q <= shift1_q;
     page_q[2] <= page_q[1];
   end
 
   always_ff @(posedge clk_i) begin
     product_q <= (ProductW'(part_high_q) << SplitW) + ProductW'(part_low_q);
-    shift3_q  <= shift2_q;
+    aperture_q[3] <= aperture_q[2];
+    shift3_q <= shift2_q;
     page_q[3] <= page_q[2];
   end
 
-  // normalized offset, outside the aperture at one or more
+  // normalized offset, below one inside the aperture
   assign shifted = product_q >> shift3_q;
 
   always_ff @(posedge clk_i) begin
     normalized_q <= shifted[OffsetW-1:0];
-    aperture_q[4] <= ~|shifted[ProductW-1:OffsetW];
+    aperture_q[4] <= aperture_q[3];
     page_q[4] <= page_q[3];
   end
 
@@ -137,6 +142,7 @@ module cfi_das_lane_apod
   assign weight_o   = weight_q;
   assign aperture_o = aperture_q[Latency];
 
+  `CFI_ASSERT(ApodOffsetBelowOne, valid_q[3] && aperture_q[3] |-> ~|shifted[ProductW-1:OffsetW])
   `CFI_ASSERT(
       ApodWeightInSegment,
       valid_q[Latency] && aperture_q[Latency] |-> (weight_q >= segment_low_q || weight_q >= segment_high_q) && (weight_q <= segment_low_q || weight_q <= segment_high_q))

@@ -11,6 +11,7 @@ module cfi_das_lg_recip
     input logic        [    AlphaW-1:0] alpha_i,
     input logic        [HalfWidthW-1:0] half_width_min_i,
 
+    output logic [ HalfWidthW-1:0] half_width_o,
     output logic [     RecipW-1:0] recip_o,
     output logic [RecipShiftW-1:0] recip_shift_o
 );
@@ -33,8 +34,8 @@ module cfi_das_lg_recip
   logic signed [ProductW-1:0] scaled_range_q;
   logic [HalfWidthW-1:0] half_width_min_q;
 
-  // stage 2: clamped half-width
-  logic [HalfWidthW-1:0] half_width_q;
+  // stage 2: clamped half-width, carried to the output
+  logic [HalfWidthW-1:0] half_width_q[2:8];
 
   // stage 3: normalized half-width
   logic [NormW-1:0] norm_q;
@@ -92,20 +93,23 @@ module cfi_das_lg_recip
   end
 
   always_ff @(posedge clk_i) begin
-    half_width_q <= half_width;
+    half_width_q[2] <= half_width;
+    for (int s = 3; s <= 8; s++) begin
+      half_width_q[s] <= half_width_q[s-1];
+    end
   end
 
   // leading one and normalization
   always_comb begin
     lead = '0;
     for (int b = 0; b < NormW; b++) begin
-      if (half_width_q[b]) begin
+      if (half_width_q[2][b]) begin
         lead = RecipShiftW'(b);
       end
     end
   end
 
-  assign norm = half_width_q << (NormTop - 32'(lead));
+  assign norm = half_width_q[2] << (NormTop - 32'(lead));
 
   always_ff @(posedge clk_i) begin
     norm_q <= norm;
@@ -171,6 +175,7 @@ module cfi_das_lg_recip
     recip_shift_q <= shift_q[7];
   end
 
+  assign half_width_o = half_width_q[8];
   assign recip_o = recip_q;
   assign recip_shift_o = recip_shift_q;
 

@@ -51,6 +51,7 @@ module cfi_das_linegen
     logic signed [CoordW-1:0] t;
     logic signed [CoordW-1:0] a;
     logic [PhaseW-1:0] psi;
+    logic [HalfWidthW-1:0] half_width;
     logic [RecipW-1:0] recip;
     logic [RecipShiftW-1:0] recip_shift;
   } point_t;
@@ -132,6 +133,7 @@ module cfi_das_linegen
   logic signed [CoordW-1:0] delay_t_q[LgRecipLatency];
   logic signed [CoordW-1:0] delay_a_q[LgRecipLatency];
   logic [PhaseW-1:0] delay_psi_q[LgRecipLatency];
+  logic [HalfWidthW-1:0] half_width;
   logic [RecipW-1:0] recip;
   logic [RecipShiftW-1:0] recip_shift;
   logic recip_set;
@@ -441,6 +443,7 @@ module cfi_das_linegen
       .range_i         (step_r),
       .alpha_i         (desc_q[recip_set].alpha),
       .half_width_min_i(desc_q[recip_set].half_width_min),
+      .half_width_o    (half_width),
       .recip_o         (recip),
       .recip_shift_o   (recip_shift)
   );
@@ -470,6 +473,7 @@ module cfi_das_linegen
     point_in.t = delay_t_q[LgRecipLatency-1];
     point_in.a = delay_a_q[LgRecipLatency-1];
     point_in.psi = delay_psi_q[LgRecipLatency-1];
+    point_in.half_width = half_width;
     point_in.recip = recip;
     point_in.recip_shift = recip_shift;
   end
@@ -558,6 +562,7 @@ module cfi_das_linegen
       issue_q.t <= head_point.t;
       issue_q.psi <= head_point.psi;
       issue_q.a <= head_point.a;
+      issue_q.half_width <= head_point.half_width;
       issue_q.recip <= head_point.recip;
       issue_q.recip_shift <= head_point.recip_shift;
     end else if (issue_second) begin
@@ -598,6 +603,8 @@ module cfi_das_linegen
   `CFI_ASSERT(LgLineField, line_req_i |-> line_access_i.field < LineFieldIdxW'(LineFields))
   `CFI_ASSERT(LgFetchInTable, fetch_go |-> 32'(fetch_entry) < LineEntries)
   `CFI_ASSERT(LgRecipRange, point_in.tag.live |-> recip_in_range)
+  `CFI_ASSERT(LgHalfWidthLead,
+              point_in.tag.live |-> (point_in.half_width >> point_in.recip_shift) == 1)
   `CFI_ASSERT(LgStateDisjoint, !(launch && fetch_write_q && (produce_set == fetch_write_set_q)))
   `CFI_ASSERT_KNOWN(LgIssueValidKnown, issue_o.tag.valid)
   `CFI_ASSERT(LgIssueKnown, issue_o.tag.valid |-> !$isunknown(issue_o))
