@@ -182,6 +182,13 @@ finding of the design review for which the review lists the test.
      - Every firing out through the model, and the counters through the model's reads, since a drop by ENABLE
        can fall on any firing
      -
+   * - ``das_random_edge_grid``, ``_2``
+     - As above, with every round or half of them on an edge grid: a linear, steered, phased or convex page
+       whose array coordinates, aperture centres and steps, ranges and h_min are multiples of half the pitch
+       (itself a multiple of 2^-5 sample), ALPHA = 0.5, and a rectangular, Hamming or random window, so that
+       aperture edges fall exactly on elements
+     - As above, and at least one enabled channel inside its record exactly on an aperture edge
+     -
    * - ``das_extreme_1`` to ``_3``
      - Rounds of a random set with ρ of 0 or 4.0, α of 0 or its largest value, h_min at either end, every
        shift, and pages at the ends of their ranges: coordinates at the corners of s11.16, steps at the ends
@@ -204,6 +211,15 @@ finding of the design review for which the review lists the test.
        values), a constant record below half scale
      - Through the model, with a quarter of the samples or more nonzero, so that one LSB of the reciprocal
        changes a sample
+     -
+   * - ``das_apod_edge_tie``
+     - Eleven firings, each after a commit while disabled: C = 4, N_in = 64, M = 1, N_out = 16, ρ = 0,
+       ALPHA = 0, SHIFT = 0, element c at x = s = c samples, one line with z0 = r0 = 4 samples and
+       sz = ts = rs = 0.5 sample, a record that is zero except channel 3 at I = 8000. Channel 3 lies at
+       D = H for h_min of 3.0, 4.0 and 5.0 samples (the aperture centre above or below it), with a
+       rectangular and a Hamming window, and at D = H - 1 and H + 1 LSB
+     - Every sample zero at D ≥ H, and at D = H - 1 within 2 LSB of 8000 times the model's edge weight, each
+       sample checked directly as well as through the model
      -
 
 .. list-table:: Framing, enable and reset
@@ -384,7 +400,7 @@ unit's proof covers it (see Proofs).
    * - ``das_accuracy_*``
      - One case firing of the NumPy generator each: straight, steered, phased and convex geometries, 16, 32
        and 64 channels, M = 1, 4 and 16, ρ from 0.25 to 4, speckle, point targets, a masked and a rectangular
-       window case
+       window case, and a convex Hamming case whose aperture edges fall on elements
      - Every sample equal to the generator's bit-exact one and to the model's, error power at least 60 dB below
        the double-precision output's power, and for point targets the envelope peak at the double-precision
        line and depth with at least half its magnitude
@@ -434,14 +450,19 @@ Lane and chain testbenches
 
 The lane has a testbench of its own (``tb_das_lane``). Lanes 0 and 31 share the issue and write buses and hold
 their own element positions for both pages and slots. The testbench fills both halves of the channel buffers,
-with writes to the other quads in between, and issues random and extreme focal points: flat arrays straight
-and steered to 20°, phased lines to 45°, convex lines to 30°, elements far off the line and points at the
-corners of the coordinate range. Each output is compared bit for bit, LaneLatency cycles after its issue, with
-the integer arithmetic of the interface chapter written again in the testbench, and the read position of the
-delay stage must lie within 2^-16 samples of the double-precision delay. A channel that is masked, outside its
-aperture or outside its record must give exactly zero, also when its buffer words were never written or the
-lane starts from a random state. Two cases put the reader's last issue and the writer's first write of a half,
-and the writer's last write and the reader's first issue, on the closest edges that the latency match allows.
+with writes to the other quads in between, and issues random and extreme focal points: flat arrays straight and
+steered to 20°, phased lines to 45°, convex lines to 30°, elements far off the line and points at the corners of
+the coordinate range. Each output is compared bit for bit, LaneLatency cycles after its issue, with the integer
+arithmetic of the interface chapter written again in the testbench, and the read position of the delay stage must
+lie within 2^-16 samples of the double-precision delay. A channel that is masked, outside its aperture or outside
+its record must give exactly zero, also when its buffer words were never written or the lane starts from a random
+state. The issue carries H with its reciprocal, and the aperture is decided by D ≥ H. Random points are placed at
+D = H - 1 and D = H and within two LSB of the edge, and a set of issues puts each tested lane at D = H - 1, H and
+H + 1 for ten half-widths that are not powers of two (3 and 5 samples, 0x30001, 0x1001, 0x40403, 2^27 - 1 and
+four random odd values) and for 4 and 1/16 sample, with a rectangular and a Hamming window. The tie must give
+zero and D = H - 1 a nonzero sample with the chapter's weight. Two cases put the reader's last issue and the
+writer's first write of a half, and the writer's last write and the reader's first issue, on the closest edges
+that the latency match allows.
 
 The chain test (``tb_das_chain``) connects the beamformer's output stream to the color-flow processor's input.
 Every beat between the blocks is checked against the beamformer model, and the model's beat is what the
@@ -452,7 +473,7 @@ Results
 -------
 
 The figures below were measured by ``make test TESTS=das_`` on the block as committed with this test plan,
-where all 95 lines of ``dv/das/tests.list`` passed. Each test prints its figure in its log.
+where all 99 lines of ``dv/das/tests.list`` passed. Each test prints its figure in its log.
 
 .. list-table:: Throughput, output unstalled
    :header-rows: 1
@@ -527,7 +548,7 @@ commits none.
    * - Last beat in to first sample out, beamforming side idle
      - 53 cycles at C = 4, N_in = 64, 54 at C = 36, N_in = 256, M = 4 and at C = 64, N_in = 2,048, M = 16
        (bound 128)
-   * - Error power against the double-precision beamformer, 11 cases
+   * - Error power against the double-precision beamformer, 12 cases
      - -70.8 dB (convex 30° point targets) to -80.4 dB, -74.0 and -73.6 dB at ρ = 4 (target -60 dB), every
        sample bit-exact
    * - Point targets of the three point-target cases
@@ -536,6 +557,10 @@ commits none.
      - 0 of 288 each
    * - Nonzero samples of zero firings over stale channels (C lowered to 16 and 36, C = 4 first after reset)
      - 0
+   * - Nonzero samples with channel 3 exactly on the aperture edge (``das_apod_edge_tie``)
+     - 0 of 80, and 64 of 64 within 2 LSB of the model's edge weight one LSB inside
+   * - Error power of the case with 100 channels on an aperture edge (``convex30_c32_m4_rho1_edge_ties``)
+     - -80.0 dB, every sample bit-exact
 
 Proofs
 ------
@@ -602,5 +627,9 @@ access. In Verilator the cover groups are read from the coverage database.
        refused control, position, window and line table writes
    * - Reset
      - Idle, firing open, output busy, access in the first cycle after reset, access held across reset
+   * - Aperture edge
+     - An enabled channel inside its record at D = H - 1, H and H + 1, crossed with H a power of two or not
 
-The race bins are sampled when a test arranges the race, not when the edges are seen to meet.
+The race bins are sampled when a test arranges the race, not when the edges are seen to meet. The aperture
+edge bins are sampled from the page and set of every firing that ``das_apod_edge_tie`` and the edge grid rounds
+send.

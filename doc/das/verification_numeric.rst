@@ -42,6 +42,8 @@ where the section rounds:
 * the record is interpolated linearly at τ without rounding,
 * the rotation is exactly e^{j2π(ρτ - ψ)},
 * the half-width is max(α·r, h_min) and u = \|s_c - a\|/h, with the same window table interpolated linearly,
+  and a channel is inside the aperture only when \|s_c - a\| < h, so a channel exactly on the edge contributes
+  zero as in the block,
 * the record check and the effective mask are the chapter's, and the sum is scaled by 2^-s without rounding
   or saturation.
 
@@ -271,9 +273,21 @@ double-precision output, as ``make das-cases`` prints it.
      - 1
      - Point targets on the 30° line at depths 16, 48, 80 and 112
      - -70.8
+   * - ``convex30_c32_m4_rho1_edge_ties``
+     - 32
+     - 256
+     - 4
+     - 112
+     - 1
+     - Speckle, Hamming window, arc positions of the lines on the half-pitch grid, so that 100 channels lie
+       exactly on an aperture edge (94 of them at a half-width that is not a power of two)
+     - -80.0
 
-The cases use the Hann window unless stated. The positions of the channels at and above C are written far
-outside the array, where only the effective mask keeps them out of the sum.
+The cases use the Hann window unless stated. Before it writes them, the generator runs both NumPy models on one
+channel at D = H - 1, H and H + 1 for half-widths of 3, 4 and 5 samples with a rectangular and a Hamming window,
+and counts a miss unless the channel contributes its edge weight inside the edge and zero elsewhere. The
+positions of the channels at and above C are written far outside the array, where only the effective mask keeps
+them out of the sum.
 
 A case file is plain text that ``$fscanf`` reads as a keyword followed by its values, with hexadecimal values
 written without a prefix.
@@ -314,14 +328,15 @@ written without a prefix.
 Cross-check
 -----------
 
-The case bench ``tb_das_model_cases`` (test ``das_model_cases``) loads every case, writes its registers and
-page through the transaction-level model's APB calls, sends its beats, and takes each output beat of the case
-file, which the NumPy bit-exact model wrote, against the model's expected beat. On all 11 cases the two agree
-on every sample, in the simulator and in Verilator. The bench also recomputes each case's error power from the
-file and the peak of each point target. The model's self-test ``das_model_selftest`` checks the arithmetic
-against hand-worked vectors (a single channel at its focal point, a sample halfway between two record samples,
-u just below and at 1, the first and last legal read positions, a quarter-cycle phase, saturation, the rounded
-root, the step rounding and wrap, and the reciprocal) and the register rules on short event sequences.
+The case bench ``tb_das_model_cases`` (test ``das_model_cases``) loads every case, writes its registers and page
+through the transaction-level model's APB calls, sends its beats, and takes each output beat of the case file,
+which the NumPy bit-exact model wrote, against the model's expected beat. On all 12 cases the two agree on every
+sample, in the simulator and in Verilator. The bench also recomputes each case's error power from the file and
+the peak of each point target. The model's self-test ``das_model_selftest`` checks the arithmetic against
+hand-worked vectors (a single channel at its focal point, a sample halfway between two record samples, u just
+below and at 1, a channel at D = H - 1, H and H + 1 for half-widths of 3, 4 and 5 samples, the first and last
+legal read positions, a quarter-cycle phase, saturation, the rounded root, the step rounding and wrap, and the
+reciprocal) and the register rules on short event sequences.
 
 The RTL runs these cases in the top-level accuracy tests, which compare its output with the case's bit-exact
 output and with the double-precision output. Those results are recorded with the tests.
