@@ -417,7 +417,7 @@ module cfi_ctrl
   assign pslverr_o = access && (!reg_hit || coef_refused);
 
   logic unused_apb;
-  assign unused_apb = ^{pprot_i, paddr_i[1:0], pstrb_i[StrbW-1]};
+  assign unused_apb = ^{pprot_i, paddr_i[1:0]};
 
   // apb protocol
   `CFI_ASSERT_KNOWN(ApbSelectKnown, psel_i)

@@ -32,8 +32,8 @@ package cfi_pkg;
   localparam int unsigned TapW = 6;
 
   // number formats
-  localparam int unsigned CoefW = 24;
-  localparam int unsigned CoefFrac = 22;
+  localparam int unsigned CoefW = 32;
+  localparam int unsigned CoefFrac = 30;
   localparam int unsigned CoefPages = 2;
   localparam int unsigned CoefAddrW = 6;
   localparam int unsigned CoefRowW = BasisMax * CoefW;
@@ -104,7 +104,7 @@ package cfi_pkg;
   // id register, block code and release
   localparam logic [15:0] BlockCode = 16'hCF1D;
   localparam logic [7:0] VersionMajor = 8'd1;
-  localparam logic [7:0] VersionMinor = 8'd0;
+  localparam logic [7:0] VersionMinor = 8'd1;
   localparam int unsigned IdCodeLsb = 16;
   localparam int unsigned IdMajorLsb = 8;
   localparam int unsigned IdMinorLsb = 0;

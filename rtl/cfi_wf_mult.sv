@@ -3,9 +3,9 @@
 // two-stage signed multiplier, product split as high * 2^SplitAt + low
 module cfi_wf_mult #(
     parameter int unsigned WidthA = 16,
-    parameter int unsigned WidthB = 24,
+    parameter int unsigned WidthB = 32,
     parameter int unsigned ChunkW = 8,
-    parameter int unsigned SplitAt = 20,
+    parameter int unsigned SplitAt = 24,
     localparam int unsigned ProductW = WidthA + WidthB,
     localparam int unsigned Chunks = (WidthB + ChunkW - 1) / ChunkW,
     localparam int unsigned GrowW = $clog2(Chunks),

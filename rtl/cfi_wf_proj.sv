@@ -22,7 +22,7 @@ module cfi_wf_proj
 );
 
   localparam int unsigned ChunkW = 8;
-  localparam int unsigned SplitAt = 20;
+  localparam int unsigned SplitAt = 24;
   localparam int unsigned Chunks = (CoefW + ChunkW - 1) / ChunkW;
   localparam int unsigned LowW = SplitAt + $clog2(Chunks);
   localparam int unsigned HighW = SampleW + CoefW - SplitAt + $clog2(Chunks);
@@ -115,7 +115,7 @@ module cfi_wf_proj
     end
   end
 
-  // floor((P + 2^5) / 2^6) from the two halves, saturation, unused vectors forced to zero
+  // floor((P + 2^13) / 2^14) from the two halves, saturation, unused vectors forced to zero
   logic signed [JoinW-1:0] joined_i[BasisMax];
   logic signed [JoinW-1:0] joined_q[BasisMax];
 

@@ -18,7 +18,7 @@ module cfi_wf_sub
   localparam int unsigned Chunks = (ProjW + ChunkW - 1) / ChunkW;
   localparam int unsigned LowW = SplitAt + $clog2(Chunks);
   localparam int unsigned HighW = CoefW + ProjW - SplitAt + $clog2(Chunks);
-  localparam int unsigned TotalW = HighW + 4;
+  localparam int unsigned TotalW = ((LowW > HighW) ? LowW : HighW) + 4;
   localparam logic signed [TotalW-1:0] RoundHalf = TotalW'(1) <<< (SplitAt - 1);
   localparam logic signed [TotalW-1:0] FiltMax = (TotalW'(1) <<< (FiltW - 1)) - 1;
   localparam logic signed [TotalW-1:0] FiltMin = -(TotalW'(1) <<< (FiltW - 1));
@@ -64,7 +64,7 @@ module cfi_wf_sub
     );
   end
 
-  // S + 2^25 = x * 2^38 + 2^25 - sum of c_k * b_k, kept as high * 2^26 + low
+  // S + 2^33 = x * 2^46 + 2^33 - sum of c_k * b_k, kept as high * 2^34 + low
   always_ff @(posedge clk_i) begin
     low_rest_q <= RoundHalf - TotalW'(low[4]);
     low_pair_a_q <= TotalW'(low[0]) + TotalW'(low[1]);

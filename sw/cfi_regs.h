@@ -39,10 +39,10 @@
 #define CFI_COEF_VECTORS          5u
 #define CFI_COEF_INDICES          32u
 #define CFI_COEF_VALUE_SHIFT      0u
-#define CFI_COEF_VALUE_MASK       0x00FFFFFFu
-#define CFI_COEF_FRAC_BITS        22u
+#define CFI_COEF_VALUE_MASK       0xFFFFFFFFu
+#define CFI_COEF_FRAC_BITS        30u
 
-/* ID, block code and release 1.0 */
+/* ID, block code and release 1.1 */
 #define CFI_ID_CODE_SHIFT         16u
 #define CFI_ID_CODE_MASK          0xFFFF0000u
 #define CFI_ID_MAJOR_SHIFT        8u
@@ -51,8 +51,8 @@
 #define CFI_ID_MINOR_MASK         0x000000FFu
 #define CFI_ID_CODE               0xCF1Du
 #define CFI_ID_MAJOR              1u
-#define CFI_ID_MINOR              0u
-#define CFI_ID_RESET              0xCF1D0100u
+#define CFI_ID_MINOR              1u
+#define CFI_ID_RESET              0xCF1D0101u
 
 /* CONTROL */
 #define CFI_CONTROL_ENABLE_SHIFT  0u
