@@ -9,7 +9,7 @@ CORNERS = ("WC", "BC")
 
 # memory macros of each unit, from the budgets of the microarchitecture
 MACROS = {
-    "cfi_ctrl": 4,
+    "cfi_ctrl": 6,
     "cfi_ingest": 0,
     "cfi_corner_turn": 32,
     "cfi_wall_filter": 0,
