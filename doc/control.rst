@@ -21,7 +21,7 @@ Structure
    * - ``cfi_ctrl_coef``
      - Two copies of the coefficient store and their read data registers
    * - ``cfi_sram_1r1w``
-     - RAM wrapper of each copy (two ``fakeregfile_64x64`` macros side by side)
+     - RAM wrapper of each copy (three ``fakeregfile_64x64`` macros side by side)
 
 APB slave
 ---------
@@ -103,10 +103,11 @@ Coefficient store
 -----------------
 
 The store has two identical copies, one read by the projection pass and one by the subtraction pass. Each copy
-is a 64 x 120-bit ``cfi_sram_1r1w`` addressed by {page, n}, with b_k[n] in bits 24k+23 to 24k. An APB write
-of b_k[n] writes both copies on its edge, with the value replicated into all five fields and a bit write mask
-that selects field k and, within it, the bytes whose ``pstrb_i`` bits 0 to 2 are set. A coefficient is
-therefore written without a read. ``pwdata_i[31:24]`` and ``pstrb_i[3]`` are not used.
+is a 64 x 160-bit ``cfi_sram_1r1w`` addressed by {page, n}, with b_k[n] in bits 32k+31 to 32k. The wrapper
+builds it from three macros, and the upper 32 bits of the third are not used. An APB write of b_k[n] writes
+both copies on its edge, with the value replicated into all five fields and a bit write mask that selects field
+k and, within it, each of bytes 0 to 3 whose ``pstrb_i`` bit is set. A coefficient is therefore written without a
+read.
 
 A read address presented on a filter port with its read enable is looked up by the macro on the next edge,
 and the macro output is registered on the edge after that, so the data is valid CoefReadLatency = 2 cycles

@@ -6,8 +6,9 @@ second time from the same two documents while the design was being built. The RT
 once more before release, against the requirements and the specification, after the filter output was
 widened. Each finding below was shown with a concrete failing case. The first review's fixes went into the plan
 before the RTL was written. The rows after the coefficient store come from the second review, from the clutter
-tests and from the release reading. Every finding has a test or run that covers it. The test names are lines of
-``dv/tests.list`` and run under ``make test``.
+tests and from the release reading, and the last comes from judging the clutter tests against the
+double-precision chain on the orthonormal basis. Every finding has a test or run that covers it. The test
+names are lines of ``dv/tests.list`` and run under ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -22,7 +23,7 @@ tests and from the release reading. Every finding has a test or run that covers 
        and 3.2 % at E = 32 order 0 from a constant clutter residue.
      - High
      - Basis in s1.22 and wider autocorrelation and averaging sums. The projection and output roundings of
-       this fix were later widened again (next row).
+       this fix were later widened again (next row), and the basis as well (last row).
      - ``clutter_e4_o1``, ``clutter_e5_o3``, ``clutter_e6_o4``, ``clutter_e32_o0`` and three random
        configurations
    * - The same clutter with the tone anywhere in the band. Where the filter removes the tone, a gate keeps 1
@@ -70,8 +71,8 @@ tests and from the release reading. Every finding has a test or run that covers 
      - The specification defines every estimator code as the table algorithm, and the model runs it. The
        closed forms are checked as bounds.
      - ``unit_estimator``
-   * - The two filter passes each read a 120-bit basis row every cycle, and every macro has one read port, so
-       one store would halve the filter rate.
+   * - The two filter passes each read a row of five basis values every cycle, and every macro has one read
+       port, so one store would halve the filter rate.
      - Medium
      - Two 1R1W copies of the store, written together, one read port for each pass.
      - ``top_throughput_e4_g1024_b8``, and the memory report of ``make synth``
@@ -96,6 +97,14 @@ tests and from the release reading. Every finding has a test or run that covers 
        a waiting access completes to its own address. The specification states the wait state of the first
        cycle after reset.
      - ``top_reset_apb_held``
+   * - Clutter 60 dB above a tone at 20 dB SNR, judged against the double-precision chain on the orthonormal
+       basis instead of the stored words. The basis rounded to s1.22 lets the clutter through at about 2^-23 of
+       its amplitude, so only 98.88 % of gates at E = 4 order 1 full band and 97.3 % at E = 8 order 1 were
+       within bounds.
+     - Medium
+     - Basis in s1.30, the whole APB data word, which cuts that leak by 2^8. The shifts of the projection and
+       subtraction follow, and c and y keep their formats.
+     - the ``clutter_*`` cases, judged against the chain on the orthonormal basis
 
 The log power offset of the plan used only codes up to 560 of 1,023. The offset was raised to 160, so the code
 spans mean powers from about 2^-10 to 2^36 LSB². This was noted and needs no test of its own.

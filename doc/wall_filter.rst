@@ -135,12 +135,12 @@ the subtraction pass. The group context (E, order, page) is taken from the conte
 first beat and kept in the writer, so every sample carries its own E, order and page down the pipeline.
 
 The projection pass presents the coefficient address from a register in the cycle after the sample is accepted.
-The returned coefficient row and the sample are registered, and the ten 16 x 24 products (I and Q for five
-vectors) take two stages. The first forms the products of x with the three bytes of b_k (the top byte signed,
-the others unsigned). The second adds them, separately below and above bit 20, so that no carry crosses bit 20
-and each sum stays short. The accumulators keep the two halves of P_k (27 bits each), the lower one seeded with
-the rounding half 2^5 on the ensemble's first sample. When the last sample has been added, c_k =
-sat35(high·2^14 + floor(low/2^6)) is written to the slot's own coefficient register (3 slots x 10 x 35 bits).
+The returned coefficient row and the sample are registered, and the ten 16 x 32 products (I and Q for five
+vectors) take two stages. The first forms the products of x with the four bytes of b_k (the top byte signed,
+the others unsigned). The second adds them, separately below and above bit 24, so that no carry crosses bit 24
+and each sum stays short. The accumulators keep the two halves of P_k (31 bits each), the lower one seeded with
+the rounding half 2^13 on the ensemble's first sample. When the last sample has been added, c_k =
+sat35(high·2^10 + floor(low/2^14)) is written to the slot's own coefficient register (3 slots x 10 x 35 bits).
 Vectors above the order are forced to zero there.
 
 When an ensemble's last sample reaches the coefficient data stage, its descriptor (slot, E, order, page, markers,
@@ -150,10 +150,10 @@ consecutive ensembles leave without a gap. The subtraction pass presents its coe
 sample from the buffer in the same cycle. When the coefficient row returns, the slot's coefficients are loaded
 into a working register on the ensemble's first sample, and the row is registered with the vectors above the
 order cleared, because their words in the store can hold any value. Each c_k·b_k[n] is formed in two stages as
-b_k[n] times seven 5-bit pieces of c_k (the top piece signed), summed separately below and above bit 26, the
-rounding point of y. The adder tree sums the lower halves and the upper halves of x[n]·2^38 + 2^25 and the five
-negated products in two levels, and its third level adds the carries of the lower sum, floor(low/2^26), to the
-upper sum. The result is floor((S[n] + 2^25)/2^26) exactly, and y[n] is its saturation.
+b_k[n] times seven 5-bit pieces of c_k (the top piece signed), summed separately below and above bit 34, the
+rounding point of y. The adder tree sums the lower halves and the upper halves of x[n]·2^46 + 2^33 and the five
+negated products in two levels, 41 bits wide, and its third level adds the carries of the lower sum,
+floor(low/2^34), to the upper sum. The result is floor((S[n] + 2^33)/2^34) exactly, and y[n] is its saturation.
 
 .. list-table:: Stage timing, in cycles after the writer accepts the sample (projection) or the sequencer
    issues it (subtraction)
@@ -303,9 +303,9 @@ taken on the edge that ends the previous one (FilterBackToBack) and both coeffic
 Resources
 ---------
 
-The filter has twenty multipliers: ten 16 x 24 in the projection pass and ten 35 x 24 in the subtraction
+The filter has twenty multipliers: ten 16 x 32 in the projection pass and ten 35 x 32 in the subtraction
 pass, each in two stages after its registered inputs. The ensemble buffer (3,072 bits) sits behind the RAM
 wrapper as described above. The other flops in arrays are the slot coefficients (1,050 bits), the working
 coefficients (350 bits), the registered coefficient rows (one for the projection pass and one for each
-component of the subtraction pass, 3 x 120 bits), the output queue (16 x 70 bits) and the context queue (4
+component of the subtraction pass, 3 x 160 bits), the output queue (16 x 70 bits) and the context queue (4
 contexts).
