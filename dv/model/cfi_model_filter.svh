@@ -2,9 +2,8 @@ class cfi_filter_model;
 
   int coef[cfi_pkg::CoefPages][cfi_pkg::BasisMax][cfi_pkg::EnsMax];
 
-  // projection sum is in units of 2^-22, c is kept in units of 2^-16
+  // rounding shifts of c and y
   localparam int ProjShift = cfi_pkg::CoefFrac - cfi_pkg::ProjFrac;
-  // c * b is in units of 2^-38, y is kept in units of 2^-12
   localparam int SubShift = cfi_pkg::ProjFrac + cfi_pkg::CoefFrac - cfi_pkg::FiltFrac;
 
   function new();

@@ -33,7 +33,7 @@ class cfi_model_selftest;
 
     // a mean removal, exact: c = 5.5 LSB, y = x - 2.75 LSB
     filter = new();
-    load(filter, 0, '{1 << 21, 1 << 21, 1 << 21, 1 << 21});
+    load(filter, 0, '{1 << 29, 1 << 29, 1 << 29, 1 << 29});
     check_int("mean c", filter.project(4, 0, 0, '{1, 2, 3, 5}), 360448);
     filter.run(4, 0, 0, '{1, 2, 3, 5}, '{0, 0, 0, 0}, yi, yq);
     check_ints("mean yi", yi, '{-7168, -3072, 1024, 9216});
@@ -41,9 +41,9 @@ class cfi_model_selftest;
 
     // ties of both roundings, which go up
     filter = new();
-    load(filter, 0, '{1 << 22, 1 << 9, -(1 << 9), (1 << 9) + 1});
-    load(filter, 1, '{32, 0, 0, 0});
-    load(filter, 2, '{-33, 0, 0, 0});
+    load(filter, 0, '{1 << 30, 1 << 17, -(1 << 17), (1 << 17) + 1});
+    load(filter, 1, '{1 << 13, 0, 0, 0});
+    load(filter, 2, '{-(1 << 13) - 1, 0, 0, 0});
     check_int("tie c0 I", filter.project(4, 0, 0, '{1, 0, 0, 0}), 65536);
     check_int("tie c1 I", filter.project(4, 0, 1, '{1, 0, 0, 0}), 1);
     check_int("tie c2 I", filter.project(4, 0, 2, '{1, 0, 0, 0}), -1);
@@ -57,7 +57,7 @@ class cfi_model_selftest;
     // a basis far from unit norm drives c and y into saturation
     filter = new();
     same = new[32];
-    foreach (same[n]) same[n] = (1 << 23) - 1;
+    foreach (same[n]) same[n] = 32'h7FFF_FFFF;
     load(filter, 0, same);
     foreach (same[n]) same[n] = 32767;
     check_int("saturated c high", filter.project(32, 0, 0, same), (longint'(1) <<< 34) - 1);

@@ -473,9 +473,9 @@ class cfi_system_model;
       if (refused) begin
         raise(IrqCoef);
       end else begin
-        logic [23:0] value;
-        value = coef_image[page][k][n];
-        for (int lane = 0; lane < 3; lane++) if (strb[lane]) value[8*lane+:8] = data[8*lane+:8];
+        logic [CoefW-1:0] value;
+        value = CoefW'(coef_image[page][k][n]);
+        for (int lane = 0; lane < CoefW / 8; lane++) if (strb[lane]) value[8*lane+:8] = data[8*lane+:8];
         coef_image[page][k][n] = int'(value);
         filter.write_coef(page, k, n, int'(value));
       end

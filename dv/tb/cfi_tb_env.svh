@@ -381,7 +381,7 @@ class cfi_env;
     for (int k = 0; k < BasisMax; k++)
       for (int n = 0; n < EnsMax; n++) begin
         bit slverr;
-        write(coef_addr(page, k, n), 32'(coef[k][n]) & 32'h00FF_FFFF, 4'hF, slverr);
+        write(coef_addr(page, k, n), 32'(coef[k][n]), 4'hF, slverr);
         refused += slverr;
       end
   endtask

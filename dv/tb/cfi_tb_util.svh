@@ -17,20 +17,22 @@ class cfi_basis;
 
   static function int to_fixed(real value);
     real scaled;
-    int result;
-    scaled = value * real'(1 << CoefFrac);
+    longint result;
+    longint high;
+    scaled = value * 2.0 ** CoefFrac;
+    high = (longint'(1) << (CoefW - 1)) - 1;
     if (scaled >= 0.0) result = $rtoi(scaled + 0.5);
     else result = -$rtoi(-scaled + 0.5);
-    if (result > (1 << (CoefW - 1)) - 1) result = (1 << (CoefW - 1)) - 1;
-    if (result < -(1 << (CoefW - 1))) result = -(1 << (CoefW - 1));
-    return result;
+    if (result > high) result = high;
+    if (result < -high - 1) result = -high - 1;
+    return int'(result);
   endfunction
 
   static function real uniform();
     return real'($urandom_range(0, 2000000)) / 1000000.0 - 1.0;
   endfunction
 
-  // modified Gram-Schmidt over n = 0..E-1, then rounded to s1.22
+  // modified Gram-Schmidt over n = 0..E-1, then rounded to the store's format
   static function void orthonormalize(int ensemble, int order, ref real vectors[BasisMax][EnsMax],
                                       ref cfi_basis_t coef);
     for (int k = 0; k <= order; k++) begin

@@ -7,6 +7,7 @@ module tb_wall_filter;
   localparam int MaxCycles = 3_000_000;
   localparam int FiltMaxValue = (1 << (FiltW - 1)) - 1;
   localparam int ProjectionLatency = 6;
+  localparam longint CoefMaxWord = (longint'(1) << (CoefW - 1)) - 1;
 
   typedef enum int {
     DataRandom,
@@ -168,24 +169,24 @@ module tb_wall_filter;
     orthonormalise(ensemble, count, basis);
     for (int k = 0; k < BasisMax; k++) begin
       for (int n = 0; n < EnsMax; n++) begin
-        int word;
+        longint word;
         // unused entries get garbage, they must never reach the result
         if (d.raw_basis) begin
           // any words at all, so both saturations can act
           case ($urandom_range(3))
-            0: word = (1 << (CoefW - 1)) - 1;
-            1: word = -(1 << (CoefW - 1));
-            default: word = $urandom();
+            0: word = CoefMaxWord;
+            1: word = -CoefMaxWord - 1;
+            default: word = longint'($signed($urandom()));
           endcase
         end else if (k < count && n < ensemble) begin
-          real scaled = basis[k][n] * real'(1 << CoefFrac);
-          word = int'(scaled);
-          if (word > (1 << (CoefW - 1)) - 1) word = (1 << (CoefW - 1)) - 1;
+          word = longint'(basis[k][n] * 2.0 ** CoefFrac);
+          if (word > CoefMaxWord) word = CoefMaxWord;
+          if (word < -CoefMaxWord - 1) word = -CoefMaxWord - 1;
         end else begin
-          word = $urandom();
+          word = longint'($signed($urandom()));
         end
         coef_mem[{page[0], n[EnsIdxW-1:0]}][CoefW*k+:CoefW] = word[CoefW-1:0];
-        model.write_coef(page, k, n, word);
+        model.write_coef(page, k, n, int'(word));
       end
     end
     loaded_key[page] = basis_key(d);
@@ -294,19 +295,20 @@ module tb_wall_filter;
   // orthogonality of one filtered component against the loaded basis
   function automatic void check_orthogonality(ensemble_check e, longint c[BasisMax], int y[$]);
     for (int k = 0; k <= e.order; k++) begin
-      longint dot = 0;
+      cfi_wide_t dot = 0;
       real bound = (0.5 / 2.0 ** ProjFrac);
       real abs_sum = 0.0;
       real measured;
       for (int n = 0; n < e.ensemble; n++) begin
-        dot += longint'(e.basis[k][n]) * y[n];
+        dot += cfi_wide_t'(e.basis[k][n]) * cfi_wide_t'(y[n]);
         abs_sum += absolute(real'(e.basis[k][n])) / 2.0 ** CoefFrac;
       end
       bound += (0.5 / 2.0 ** FiltFrac) * abs_sum;
       for (int j = 0; j <= e.order; j++) begin
-        longint gram = 0;
-        for (int n = 0; n < e.ensemble; n++) gram += longint'(e.basis[k][n]) * e.basis[j][n];
-        if (j == k) gram -= longint'(1) << (2 * CoefFrac);
+        // products of two words reach 2^62, so the sum needs more than a longint
+        cfi_wide_t gram = 0;
+        for (int n = 0; n < e.ensemble; n++) gram += cfi_wide_t'(e.basis[k][n]) * cfi_wide_t'(e.basis[j][n]);
+        if (j == k) gram -= cfi_wide_t'(1) <<< (2 * CoefFrac);
         bound += absolute(real'(c[j]) / 2.0 ** ProjFrac) * absolute(real'(gram)) / 2.0 ** (2 * CoefFrac);
       end
       measured = absolute(real'(dot)) / 2.0 ** (CoefFrac + FiltFrac);

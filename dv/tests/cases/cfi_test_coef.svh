@@ -94,7 +94,7 @@ class cfi_test_coef extends cfi_test_base;
     send_groups(cfg, 2);
     env.wait_drained();
 
-    // byte strobes: the low byte of every used coefficient rewritten, bits 31:24 and a zero strobe ignored
+    // byte strobes: the low and top bytes of every used coefficient rewritten, a zero strobe ignored
     env.disable_block();
     env.wait_drained();
     for (int k = 0; k <= 2; k++)

@@ -8,9 +8,9 @@ class cfi_test_wide extends cfi_test_base;
     env.wait_drained();
     foreach (coef[k, n]) begin
       case (style)
-        0: coef[k][n] = (n + k) % 2 == 0 ? (1 << 23) - 1 : -(1 << 23);
-        1: coef[k][n] = int'($urandom_range(32'hFFFFFF)) - (1 << 23);
-        default: coef[k][n] = k == 0 ? (1 << 23) - 1 : int'($urandom_range(32'h1FFFF)) - (1 << 16);
+        0: coef[k][n] = (n + k) % 2 == 0 ? 32'h7FFF_FFFF : 32'h8000_0000;
+        1: coef[k][n] = int'($urandom);
+        default: coef[k][n] = k == 0 ? 32'h7FFF_FFFF : int'($urandom_range(32'h1FF_FFFF)) - (1 << 24);
       endcase
     end
     env.load_basis(int'(cfg.page), coef, refused);
