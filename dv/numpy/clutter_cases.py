@@ -11,7 +11,7 @@ FULL_SCALE = 32767
 CLUTTER_PEAK = 32000.0
 CLUTTER_TO_BLOOD_DB = 60.0
 BLOOD_SNR_DB = 20.0
-COEF_FRAC = 22
+COEF_FRAC = 30
 PROJ_FRAC = 16
 FILT_FRAC = 12
 PHASE_SCALE = 2048.0 / np.pi
@@ -20,6 +20,7 @@ POWER_LIMIT_DB = 0.5
 TARGET_PERCENT = 99.0
 DB_PER_CODE = 10.0 * math.log10(2.0) / 16.0
 MIN_GATES = 4096
+LOW_TONE_MAX = 20.0
 
 # tone in the filter passband
 PASSBAND = [
@@ -42,6 +43,15 @@ def full_band_configs():
                                 gates=gates, beams=4, groups=MIN_GATES // (gates * 4), axial=1, lateral=1,
                                 band="full"))
     return configs
+
+
+# one full group each, drawn from its own seed
+LOW_TONE = [
+    dict(name=f"e{ensemble}_o{order}_lowtone_s{seed}", ensemble=ensemble, order=order, gates=gates, beams=4,
+         groups=1, axial=1, lateral=1, band="full", seed=seed)
+    for ensemble, order, gates in ((8, 1, 1024), (6, 4, 1024), (32, 4, 256))
+    for seed in (1, 2)
+]
 
 
 def random_configs(rng, count):
@@ -84,9 +94,10 @@ def orthonormal_basis(ensemble, order):
     return q.T
 
 
-def quantise_basis(basis):
-    limit = 2 ** 23 - 1
-    return np.clip(np.round(basis * 2 ** COEF_FRAC), -limit - 1, limit).astype(np.int64)
+def quantise_basis(basis, coef_frac=COEF_FRAC):
+    """Basis rounded to s1.f words."""
+    limit = 2 ** (coef_frac + 1) - 1
+    return np.clip(np.round(basis * 2 ** coef_frac), -limit - 1, limit).astype(np.int64)
 
 
 def passband(basis, points=4096):
@@ -131,20 +142,49 @@ def make_ensembles(rng, cfg, basis):
     return np.moveaxis(i, -1, 1), np.moveaxis(q, -1, 1)
 
 
+def make_low_tone_ensembles(rng, cfg):
+    """Clutter of unit mean power 60 dB above a tone of amplitude up to LOW_TONE_MAX LSB, as make_ensembles."""
+    ensemble, order = cfg["ensemble"], cfg["order"]
+    shape = (cfg["groups"], cfg["gates"], cfg["beams"])
+    n = np.arange(ensemble, dtype=np.float64)
+    t = (n - n.mean()) / max(ensemble - 1, 1)
+
+    coeffs = rng.normal(size=shape + (order + 1,)) + 1j * rng.normal(size=shape + (order + 1,))
+    clutter = np.einsum("...k,nk->...n", coeffs, np.vander(t, order + 1, increasing=True))
+    clutter /= np.sqrt(np.mean(np.abs(clutter) ** 2, axis=-1, keepdims=True))
+
+    amplitude = rng.uniform(0.0, LOW_TONE_MAX, size=shape + (1,))
+    clutter *= amplitude * 10 ** (CLUTTER_TO_BLOOD_DB / 20)
+    frequency = rng.uniform(-0.5, 0.5, size=shape + (1,))
+    start = rng.uniform(0, 2 * np.pi, size=shape + (1,))
+    blood = amplitude * np.exp(1j * (2 * np.pi * frequency * n + start))
+    noise_sigma = amplitude * 10 ** (-BLOOD_SNR_DB / 20) / np.sqrt(2)
+    noise = noise_sigma * (rng.normal(size=shape + (ensemble,)) + 1j * rng.normal(size=shape + (ensemble,)))
+
+    signal = clutter + blood + noise
+    i = np.clip(np.round(signal.real), -FULL_SCALE - 1, FULL_SCALE).astype(np.int64)
+    q = np.clip(np.round(signal.imag), -FULL_SCALE - 1, FULL_SCALE).astype(np.int64)
+    return np.moveaxis(i, -1, 1), np.moveaxis(q, -1, 1)
+
+
 def build_cases(seed, random_count, full_random_count):
-    """Every case as (cfg, stored basis words, I, Q), drawn in a fixed order from one seed."""
+    """Every case as (cfg, double basis, I, Q), the low-tone cases each from its own seed, the rest from one."""
     rng = np.random.default_rng(seed)
     configs = PASSBAND + random_configs(rng, random_count)
     cases = []
     for cfg in configs:
         basis = orthonormal_basis(cfg["ensemble"], cfg["order"])
         i, q = make_ensembles(rng, cfg, basis)
-        cases.append((cfg, quantise_basis(basis), i, q))
+        cases.append((cfg, basis, i, q))
     configs = full_band_configs() + random_full_band_configs(rng, full_random_count, random_count)
     for cfg in configs:
         basis = orthonormal_basis(cfg["ensemble"], cfg["order"])
         i, q = make_ensembles(rng, cfg, basis)
-        cases.append((cfg, quantise_basis(basis), i, q))
+        cases.append((cfg, basis, i, q))
+    for cfg in LOW_TONE:
+        basis = orthonormal_basis(cfg["ensemble"], cfg["order"])
+        i, q = make_low_tone_ensembles(np.random.default_rng(cfg["seed"]), cfg)
+        cases.append((cfg, basis, i, q))
     return cases
 
 
@@ -175,10 +215,9 @@ def box_sums(cfg, values):
     return sums, taps
 
 
-def double_chain(cfg, coef, i, q):
-    """Filter on the stored basis words, lag-0 and lag-1 sums, box sums, phase and power, in double precision."""
+def double_chain(cfg, basis, i, q):
+    """Filter on the orthonormal basis, lag-0 and lag-1 sums, box sums, phase and power, in double precision."""
     x = lines_of(cfg, i + 1j * q)
-    basis = coef.astype(np.float64) / 2 ** COEF_FRAC
     projection = np.einsum("kn,lgn->lgk", basis, x)
     y = x - np.einsum("lgk,kn->lgn", projection, basis)
     r0 = np.sum(np.abs(y) ** 2, axis=-1)
@@ -198,14 +237,23 @@ def saturate(value, width):
     return np.clip(value, -(1 << (width - 1)), (1 << (width - 1)) - 1)
 
 
-def fixed_filter(coef, x, proj_frac, filt_frac):
-    """Filter of one component with c rounded to proj_frac and y to filt_frac fraction bits, exact otherwise."""
-    # int64 holds every sum below for proj_frac up to 19
-    assert 1 <= COEF_FRAC - proj_frac and proj_frac <= 19 and filt_frac < COEF_FRAC + proj_frac
+def fixed_filter(coef, x, coef_frac, proj_frac, filt_frac):
+    """Filter of one component on s1.coef_frac words, c rounded to proj_frac and y to filt_frac fraction bits."""
+    shift = coef_frac + proj_frac - filt_frac
+    low_bits = min(16, shift - 1)
+    # int64 holds every product and sum below
+    assert 1 <= coef_frac - proj_frac and proj_frac <= 19 and low_bits >= 1 and coef_frac <= 32
+    assert coef_frac + proj_frac - low_bits <= 46 and proj_frac + coef_frac - low_bits <= 40
     products = x @ coef.T
-    c = saturate(round_shift(products, COEF_FRAC - proj_frac), 19 + proj_frac)
-    s = x * (1 << (COEF_FRAC + proj_frac)) - c @ coef
-    return saturate(round_shift(s, COEF_FRAC + proj_frac - filt_frac), 19 + filt_frac)
+    c = saturate(round_shift(products, coef_frac - proj_frac), 19 + proj_frac)
+
+    # S = high * 2^low_bits + low, each part exact in int64
+    high = x * (1 << (coef_frac + proj_frac - low_bits)) - c @ (coef >> low_bits)
+    low = -(c @ (coef & ((1 << low_bits) - 1)))
+    high += low >> low_bits
+
+    # the remaining low bits of S lie below the rounding point, so they do not change the rounded result
+    return saturate(round_shift(high, shift - low_bits), 19 + filt_frac)
 
 
 def exact(values, bound):
@@ -213,10 +261,10 @@ def exact(values, bound):
     return values if bound < 2 ** 62 else values.astype(object)
 
 
-def fixed_sums(cfg, coef, i, q, proj_frac, filt_frac):
+def fixed_sums(cfg, coef, i, q, coef_frac, proj_frac, filt_frac):
     """Averaged R0, R1_re, R1_im (units of 2^-2f LSB^2) and tap counts of the bit-exact chain."""
-    yi = fixed_filter(coef, lines_of(cfg, i), proj_frac, filt_frac)
-    yq = fixed_filter(coef, lines_of(cfg, q), proj_frac, filt_frac)
+    yi = fixed_filter(coef, lines_of(cfg, i), coef_frac, proj_frac, filt_frac)
+    yq = fixed_filter(coef, lines_of(cfg, q), coef_frac, proj_frac, filt_frac)
     peak = int(max(np.abs(yi).max(), np.abs(yq).max()))
     yi = exact(yi, 2 * cfg["ensemble"] * 45 * peak * peak)
     yq = exact(yq, 2 * cfg["ensemble"] * 45 * peak * peak)
@@ -280,10 +328,17 @@ def wrap(phase):
     return (phase + 2048.0) % 4096.0 - 2048.0
 
 
-def judge(cfg, coef, i, q, proj_frac=PROJ_FRAC, filt_frac=FILT_FRAC):
-    """Errors of the bit-exact chain against the double chain, per line and gate."""
-    phase, power = double_chain(cfg, coef, i, q)
-    (r0, r1_re, r1_im), taps = fixed_sums(cfg, coef, i, q, proj_frac, filt_frac)
+def as_written(phase, power):
+    """Expected values as the case file holds them."""
+    return np.round(phase, 4), np.vectorize(lambda value: float(f"{value:.6e}"))(power)
+
+
+def judge(cfg, basis, i, q, proj_frac=PROJ_FRAC, filt_frac=FILT_FRAC, coef_frac=COEF_FRAC):
+    """Errors of the bit-exact chain on the rounded basis against the double chain, per line and gate."""
+    # judged on the written values, as the test does, so that a phase error of exactly 2 LSB counts the same
+    phase, power = as_written(*double_chain(cfg, basis, i, q))
+    coef = quantise_basis(basis, coef_frac)
+    (r0, r1_re, r1_im), taps = fixed_sums(cfg, coef, i, q, coef_frac, proj_frac, filt_frac)
     lines, gates = phase.shape
     code_phase = np.zeros((lines, gates))
     code_power = np.zeros((lines, gates))
@@ -315,13 +370,13 @@ def write_case(path, cfg, coef, i, q, phase, power):
     with open(path, "w") as out:
         out.write("# generated by dv/numpy/clutter_cases.py, do not edit\n")
         out.write("# config: ensemble order gates beams groups axial lateral\n")
-        out.write("# coef: degree k, sample n, s1.22 basis value\n")
+        out.write("# coef: degree k, sample n, s1.30 basis word in hexadecimal\n")
         out.write("# samples: TDATA per beat in stream order (group, firing, gate, beam), Q in [31:16], I in [15:0]\n")
         out.write("# expected: line gate phase (LSB, pi = 2048) mean power (LSB^2)\n")
         out.write("config {ensemble} {order} {gates} {beams} {groups} {axial} {lateral}\n".format(**cfg))
         for k, row in enumerate(coef):
             for n, value in enumerate(row):
-                out.write(f"coef {k} {n} {int(value)}\n")
+                out.write(f"coef {k} {n} {int(value) & 0xFFFFFFFF:08x}\n")
         out.write("samples\n")
         words = ((q.reshape(-1) & 0xFFFF) << 16) | (i.reshape(-1) & 0xFFFF)
         out.write("".join(f"{word:08x}\n" for word in words))
@@ -346,9 +401,9 @@ def main():
     args = parser.parse_args()
 
     os.makedirs(args.out, exist_ok=True)
-    for cfg, coef, i, q in build_cases(args.seed, args.random, args.random_full):
-        errors = judge(cfg, coef, i, q)
-        write_case(os.path.join(args.out, f"clutter_{cfg['name']}.txt"), cfg, coef, i, q,
+    for cfg, basis, i, q in build_cases(args.seed, args.random, args.random_full):
+        errors = judge(cfg, basis, i, q)
+        write_case(os.path.join(args.out, f"clutter_{cfg['name']}.txt"), cfg, quantise_basis(basis), i, q,
                    errors["expected_phase"], errors["expected_power"])
 
         # figures of the bit-exact chain at the package widths

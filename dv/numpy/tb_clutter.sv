@@ -106,12 +106,13 @@ module tb_clutter;
           return 0;
         end
       end else if (word == "coef") begin
-        int k, n, value;
-        if ($sscanf(line, "coef %d %d %d", k, n, value) != 3 || k > OrderMax || n >= EnsMax) begin
+        int k, n;
+        logic [CoefW-1:0] value;
+        if ($sscanf(line, "coef %d %d %h", k, n, value) != 3 || k > OrderMax || n >= EnsMax) begin
           $error("bad coefficient line: %s", line);
           return 0;
         end
-        basis[k][n] = value;
+        basis[k][n] = int'($signed(value));
         coef_count++;
       end else if (word == "samples") begin
         in_samples = 1;
