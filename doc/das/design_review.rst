@@ -2,13 +2,14 @@ Delay-and-sum beamformer design review
 ======================================
 
 The plan of the delay-and-sum beamformer was reviewed once before design work, by a reviewer who had only the
-requirements and the plan and who worked concrete cases through it. Each finding below was shown with a
-failing case, and its fix went into the plan before the RTL was written. The budgets were recomputed without a
-fault: W = C·N_in/4 = 32,768 beats at 64 channels and 2,048 samples, which R = 16 x 1,024 x 2 meets exactly;
-2 x 64 x 2,048 words of 32 bits fit 128 fakeram7_2048x39 macros, with samples i and i + 1 always in opposite
-parity macros; one beat writes four distinct lanes; the first line field addresses 512 entries; and the
-latency from the last beat to the first output is far below 128 cycles. Every finding has a test that covers
-it, a line of ``dv/das/tests.list`` run under ``make test``, and finding 3 also a proof.
+requirements and the plan and who worked concrete cases through it. Each of the first five findings below was
+shown with a failing case, and its fix went into the plan before the RTL was written. The budgets were
+recomputed without a fault: W = C·N_in/4 = 32,768 beats at 64 channels and 2,048 samples, which R = 16 x 1,024
+x 2 meets exactly; 2 x 64 x 2,048 words of 32 bits fit 128 fakeram7_2048x39 macros, with samples i and i + 1
+always in opposite parity macros; one beat writes four distinct lanes; the first line field addresses 512
+entries; and the latency from the last beat to the first output is far below 128 cycles. The last row is a
+fault found later in the RTL, and its fix changed what the issue carries to the lanes. Every finding has a test
+that covers it, a line of ``dv/das/tests.list`` run under ``make test``, and finding 3 also a proof.
 
 .. list-table::
    :header-rows: 1
@@ -65,3 +66,18 @@ it, a line of ``dv/das/tests.list`` run under ``make test``, and finding 3 also 
        return): OutQueueDepth = 128 against CreditLoop = 54, with an assertion.
      - ``das_finding5_equal_p1``, ``das_finding5_equal_c32_n2048_m16_d1024`` (no input stall at R = W with
        P = 1, and one output sample every cycle within each firing with TREADY held high)
+   * - C = 4, N_in = 64, M = 1, N_out = 16, h_min = 3.0 samples, ALPHA = 0, element c at s_c = c samples,
+       aperture centre 0 and a rectangular window, with a record that is zero except channel 3 at I = 8000.
+       Channel 3 lies at u = 1, but every output sample is 0x00001F40 instead of zero. The lane took the
+       aperture from U = (D·Gm) >> (n + 4), and Gm is rounded down, so D = H gives U = 2^16 - 1 whenever H is
+       not a power of two and the channel keeps the window's edge value. With a Hamming window in a convex
+       geometry whose aperture edges fall on elements, the error power is only 51.6 dB below the
+       double-precision output, which misses the 60 dB target.
+     - High
+     - The channel is outside the aperture when D ≥ H, compared as exact integers. The line generator carries
+       H with its reciprocal in the issue, and the lane compares it with D beside the offset multiply, so the
+       lane latency is unchanged.
+     - ``das_apod_edge_tie`` (the tie at h_min of 3.0, 4.0 and 5.0 samples with a rectangular and a Hamming
+       window), the tie checks of ``das_lane_unit``, ``das_lane_unit_2`` and ``das_lane_unit_random_init``
+       (D = H - 1, H and H + 1 over ten half-widths that are not powers of two),
+       ``das_random_edge_grid``, ``das_random_edge_grid_2``, ``das_accuracy_convex30_c32_m4_rho1_edge_ties``

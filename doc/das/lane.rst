@@ -26,7 +26,7 @@ The lane has three sub-modules, all instantiated once:
      - complex linear interpolation, phase and CORDIC rotation
    * - ``u_apod``
      - ``cfi_das_lane_apod``
-     - aperture offset, reciprocal multiply, window lookup and interpolation
+     - aperture offset and flag, reciprocal multiply, window lookup and interpolation
 
 The channel buffers, the write path, the weight multiply and the zero select are in the lane itself.
 
@@ -48,8 +48,8 @@ Ports
      - in
      - ``cfi_das_issue_t``
      - the issue, after the top's two fan-out stages. ``tag.valid``, ``tag.page``, ``tag.slot``, ``half``,
-       ``samples``, ``mask``, ``rho``, ``x``, ``z``, ``t``, ``psi``, ``a``, ``recip`` and ``recip_shift`` are
-       used
+       ``samples``, ``mask``, ``rho``, ``x``, ``z``, ``t``, ``psi``, ``a``, ``half_width``, ``recip`` and
+       ``recip_shift`` are used
    * - ``write_i``
      - in
      - ``cfi_das_write_t``
@@ -68,9 +68,10 @@ Ports
      - the contribution, s18.8 in each part, of the issue presented ``LaneLatency`` cycles earlier
 
 For an issue with ``tag.slot`` = k the lane works on channel c = t + 32k, with the element position
-``positions_i[tag.page][k]``, the window ``window_i[tag.page]`` and mask bit ``mask[c]``. ``recip`` is the
-mantissa Gm and ``recip_shift`` the exponent n of the aperture reciprocal. The geometry pages are only read,
-and must hold still from the issue until its result leaves, which the page rules of the interface guarantee.
+``positions_i[tag.page][k]``, the window ``window_i[tag.page]`` and mask bit ``mask[c]``. ``half_width`` is
+the aperture half-width H (27 bits), ``recip`` the mantissa Gm (21 bits) and ``recip_shift`` the exponent n
+(5 bits) of its reciprocal. The geometry pages are only read, and must hold still from the issue until its
+result leaves, which the page rules of the interface guarantee.
 
 Pipeline
 --------
@@ -89,16 +90,16 @@ rotated sample.
    * - 1
      - \|X - x_c\| and \|Z - z_c\|, both differences formed side by side and the positive one kept, and
        N_in - 2
-     - D = \|s_c - a\| in the same way, and the shift n + 4
+     - D = \|s_c - a\| in the same way, H registered, and the shift n + 4
    * - 2
      - three 14 x 14 partial products of each magnitude
-     - D times Gm as two 14 x 21 partial products
+     - D times Gm as two 14 x 21 partial products, and the aperture flag D < H
    * - 3
      - dx² and dz², 56 bits each
      - D·Gm, 49 bits
    * - 4
      - Q = dx² + dz², 57 bits
-     - U = (D·Gm) >> (n + 4) and the aperture flag U < 2^16
+     - U = (D·Gm) >> (n + 4), its low 16 bits
    * - 5 to 19
      - the root, two bits a stage
      - 5: W[i] and W[i + 1] - W[i]. 6: the slope times f, from 2^-11 up. 7: the weight w
@@ -167,6 +168,15 @@ up to bit 43. The next stage adds the four with ψ20·2^24 subtracted, and bits 
 The CORDIC carries x and y at 26 bits and z at 24 bits. A stage holds two iterations, the second steered by
 the sign of the first one's z. Every shift is fixed wiring.
 
+Aperture
+~~~~~~~~
+
+The aperture flag is the exact comparison D < H of the 28-bit offset with the 27-bit half-width. It is made in
+stage 2 from registers, beside the partial products of D·Gm, so it adds no stage. U takes no part in the
+decision. Inside the aperture U is always below 2^16, so the window index i and
+the fraction f are bits 15:11 and 10:0 of U and the bits above are not kept. Outside the aperture the weight
+path runs on those low bits all the same, and the zero select drops its result.
+
 Weight and zero select
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -174,7 +184,7 @@ The rotated parts are cut into a signed top of 13 bits and an unsigned low half 
 w in stage 36. Stage 37 adds the two products with the rounding half 2^15 and keeps bits 42:16.
 
 The output register takes that sum only when three flags are all set: the read request (valid, mask and
-record), carried from stage 21, and the aperture flag, carried from stage 4. Otherwise it loads zero. This is
+record), carried from stage 21, and the aperture flag, carried from stage 2. Otherwise it loads zero. This is
 a select, so a read word that is unknown, or a channel that never read at all, cannot reach ``out_o``. The
 data path from the RAMs onward carries no valid bit and is free to hold unknown values, including the
 unknown read data that the macro model presents in cycles without a read. The output register is reset to
@@ -283,6 +293,8 @@ Assertions
      - the angle left after the 18th iteration is within ±A_17 (20), for every channel that read
    * - ``ApodWeightInSegment``
      - the weight lies between W[i] and W[i + 1] of its segment, for every valid issue inside the aperture
+   * - ``ApodOffsetBelowOne``
+     - U is below 2^16 for every valid issue inside the aperture
    * - ``TauKnown``
      - τ of a valid issue is never unknown
    * - ``OutKnown``
@@ -295,8 +307,9 @@ Assertions
 Timing and resources
 --------------------
 
-Every stage holds at most one carry-propagate addition of up to 57 bits, one multiplier no larger than
-17 x 17 or 14 x 21 bits, one subtraction followed by a select, or two CORDIC iterations. ``make synth-das-units UNITS=cfi_das_lane`` synthesizes the
-lane alone at the slow corner with the block's 2,778 ps clock, and the block's synthesis chapter gives the
-cell count, area and worst slack it reported. The lane holds about 5,400 flops, of which the root stages
-and the lines that carry the phase inputs, τ, the weight and the flags take the most.
+Every stage holds at most one carry-propagate addition of up to 57 bits, one multiplier no larger than 17 x 17
+or 14 x 21 bits, one subtraction followed by a select, or two CORDIC iterations. The aperture comparison sits
+beside the 14 x 21-bit partial products in stage 2. ``make synth-das-units UNITS=cfi_das_lane`` synthesizes the
+lane alone at the slow corner with the block's 2,778 ps clock, and the block's synthesis chapter gives the cell
+count, area and worst slack it reported. The lane holds about 5,400 flops, of which the root stages and the
+lines that carry the phase inputs, τ, the weight and the flags take the most.

@@ -3,7 +3,7 @@ Line generator
 
 The line generator (``cfi_das_linegen``) turns each firing's descriptor into the stream of issues that drives
 the 32 lanes: one (line, depth, slot) a cycle in output order, each carrying the stepped focal point, transmit
-time, reference phase and aperture centre of its line at its depth, the reciprocal of the aperture half-width,
+time, reference phase and aperture centre of its line at its depth, the aperture half-width and its reciprocal,
 and the firing's own fields. It holds the two line table pages, fetches the firing's M entries into a
 line-state set while the firing before it is issued, owns the reader side of the half handover with the
 ingest, and issues only against the output queue's credits.
@@ -120,6 +120,8 @@ Half-width and reciprocal
 
 ``cfi_das_lg_recip`` forms H = min(max((α·r) >> 14, h_min), 2^27 - 1), the position n of its leading one,
 Hn = H·2^(26-n) and Gm = floor(2^46 / Hn) once per point, one point a cycle, in LgRecipLatency = 8 stages.
+H is kept in a delay line from stage 2 and leaves with Gm and n, because the lanes decide the aperture by
+comparing the offset with H itself.
 
 .. list-table::
    :header-rows: 1
@@ -193,6 +195,8 @@ follow each other without a bubble and R = M·N_out·P.
      - Stepped X, Z, T and a of the point
    * - ``psi``
      - ψ20 of the point
+   * - ``half_width``
+     - H of the point
    * - ``recip``, ``recip_shift``
      - Gm and n of the point
 
@@ -242,4 +246,5 @@ from the ingest names a set that is not readable, that a descriptor is pushed on
 never exceed OutQueueDepth and a credit never returns to a full count, that the queue and the launches in
 flight never exceed 16, that window requests are at least two cycles apart, that a fetch stays inside the
 table, that the fetch and the producer never use the same set of the line-state RAM at once, that every live
-point's reciprocal lies in [2^19, 2^20] with n in 12 to 26, and that an issue is never unknown.
+point's reciprocal lies in [2^19, 2^20] with n in 12 to 26 and the leading one of H at bit n, and that an issue
+is never unknown.

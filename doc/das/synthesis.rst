@@ -12,7 +12,7 @@ the lane its delay, square root, rotation and apodization.
 Results
 -------
 
-.. list-table:: ``SYNTH_THREADS=2 make synth-das-units``, slow corner, 2,778 ps, RTL at commit 9a599f0
+.. list-table:: ``make synth-das-units``, slow corner, 2,778 ps
    :header-rows: 1
 
    * - Unit
@@ -34,17 +34,17 @@ Results
      -
      - +1,373
    * - ``cfi_das_linegen``
-     - 35,313
-     - 6,145
-     - 28,355
+     - 36,205
+     - 6,766
+     - 28,540
      - 8 fakeram7_256x256, 6 fakeregfile_64x64
-     - +1,505
+     - +1,528
    * - ``cfi_das_lane`` (one of 32)
-     - 42,800
-     - 5,391
-     - 19,057
+     - 42,151
+     - 5,420
+     - 18,995
      - 4 fakeram7_2048x39
-     - +1,557
+     - +1,543
    * - ``cfi_das_sum``
      - 13,723
      - 2,702
@@ -58,9 +58,14 @@ Results
      - 2 fakeregfile_64x64
      - +1,538
 
+The line generator and lane rows come from ``SYNTH_THREADS=1 make synth-das-units UNITS="cfi_das_lane
+cfi_das_linegen"`` on the RTL of commit 2b60afd, and the other rows from ``SYNTH_THREADS=2 make
+synth-das-units`` on the RTL of commit 9a599f0. Between the two commits only the line generator, the lane and
+the issue type changed.
+
 Every unit meets setup at the first attempt. The area includes the macros: the lane's four channel buffer
-macros are 13,415 µm² of its 19,057, and the line generator's area is mostly its two line table pages. With 32
-lanes the block holds about 1.48 million cells and 128 fakeram7_2048x39 macros in the lanes alone, and the lanes
+macros are 13,415 µm² of its 18,995, and the line generator's area is mostly its two line table pages. With 32
+lanes the block holds about 1.46 million cells and 128 fakeram7_2048x39 macros in the lanes alone, and the lanes
 are about 94 % of the sum of the units' areas. The control unit's flops are nearly all the two geometry pages (positions
 and windows), which every lane reads every cycle.
 
