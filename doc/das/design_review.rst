@@ -20,13 +20,13 @@ that covers it, a line of ``dv/das/tests.list`` run under ``make test``, and fin
      - Fix
      - Covered by
    * - A convex array of radius 60 mm, elements within ±35°, F-number 2, a line normal to the array at 30°
-       and 40 mm deep. With the aperture measured as |X - x_c| / (α·Z), no element lies within the aperture
+       and 40 mm deep. With the aperture measured as \|X - x_c\| / (α·Z), no element lies within the aperture
        beyond about 8.4 mm, so the line is blank. A phased-array line at 45° goes blank beyond about 0.94
        times the aperture. The same-algorithm reference is blank too, so no accuracy test would notice.
      - High
      - The aperture is measured along the array relative to the line: each channel has an array coordinate
        s_c, each line an aperture centre a and range r stepped in depth, h = max(α·r, h_min) and
-       u_c = |s_c - a|·g.
+       u_c = \|s_c - a\|·g.
      - ``das_finding1_convex_30``, ``das_finding1_phased_45``, ``das_finding1_case_convex30_points``,
        ``das_finding1_case_phased45_points`` (point targets imaged at every depth of the line), and the
        accuracy cases at those geometries

@@ -170,7 +170,7 @@ w_c. ρ = f_d / f_s is the demodulation frequency over the baseband rate (RHO re
 with the output gain G = 2^-s of the SHIFT register, rounded and saturated to 16 bits.
 
 Apodization uses the aperture half-width h = max(α·r, h_min), where α = 1/(2·F-number) (ALPHA register) and
-h_min is the minimum half-width (HALF_WIDTH register). The normalized offset of channel c is u_c = |s_c - a| /
+h_min is the minimum half-width (HALF_WIDTH register). The normalized offset of channel c is u_c = \|s_c - a\| /
 h. The weight is w_c = W(u_c) for u_c < 1 and zero otherwise, where W is the page's window of 33 entries on
 [0, 1] with linear interpolation between them.
 
@@ -325,7 +325,7 @@ Apodization weight
 
 With a the stepped aperture centre and s_c from the position window (both s11.16):
 
-   D = |s_c - a|                                      (units 2^-16 samples)
+   D = \|s_c - a\|                                      (units 2^-16 samples)
    U = (D · Gm) >> (n + 4)                            (u in units of 2^-16)
 
 The channel is outside the aperture, and its weight is zero, when D ≥ H, compared as exact integers. U does
