@@ -22,7 +22,7 @@ runs the same environment and differs only in the stimulus it queues and the kno
        1,024, B 1 to 16, E·G·B ≤ 32,768, every Ka and Kl, F, thresholds, flash settings, base and pitch). Size
        knobs cap E·G·B and F so that a test stays short.
    * - Basis
-     - Orthonormal polynomial bases by modified Gram-Schmidt in real arithmetic, rounded to s1.22, and random
+     - Orthonormal polynomial bases by modified Gram-Schmidt in real arithmetic, rounded to s1.30, and random
        orthonormal bases from random vectors by the same procedure.
    * - Stream source
      - Builds groups in the beamformer's order with one framing fault where asked (early or missing firing
