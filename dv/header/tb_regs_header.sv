@@ -72,7 +72,15 @@ module tb_regs_header;
         32'(16'hFFFF) << IdCodeLsb,
         32'(8'hFF) << IdMajorLsb,
         32'(8'hFF) << IdMinorLsb,
-        BlockId
+        BlockId,
+        CoefPages,
+        BasisMax,
+        EnsMax,
+        ApbDataW / 8,
+        32'(RegCoefBase) + RegCoefPageStride + 4 * RegCoefVectorStride + 4 * (EnsMax - 1),
+        0,
+        (64'(1) << CoefW) - 1,
+        CoefFrac
     };
 
     errors = 0;
