@@ -55,7 +55,7 @@ The specification is in `doc/`: `interface.rst` (ports, registers, timing of com
 | target | requirement | measured | make target |
 | --- | --- | --- | --- |
 | Throughput | a sample every cycle at every legal fixed configuration, write port unstalled | 0 stall cycles at E=16 G=512 B=4, E=32 G=1024 B=1, E=4 G=1024 B=8, E=4 G=16 B=1 with one group per frame, and random legal configurations | `make test` (`top_throughput_*`) |
-| Commit stalls | one or more stalls, adding up to at most the sum of the rows of the interface chapter that apply | lowering E 32 to 4: 0 cycles (bound E_old + 6). G 1,024 to 16: 741 cycles (bound 2,192). Kl changes: 0. E 21 to 4 with N 5,376 to 640: 4,736 + 14 = 4,750 cycles (sum of rows 4,763). G 1,024 to 16 with N 16,384 to 128: 16,256 + 919 + 862 = 18,037 cycles (sum of rows 18,448) | `make test` (`top_commit_*`) |
+| Commit stalls | one or more stalls, adding up to at most the sum of the rows of the interface chapter that apply | lowering E 32 to 4: 0 cycles (bound E_old + 6). G 1,024 to 16: 741 cycles (bound 2,192). Kl changes: 0. E 21 to 4 with N 5,376 to 640: 4,750 cycles in all (sum of the two rows 4,763). G 1,024 to 16 with N 16,384 to 128: 18,037 cycles in all (sum 18,448) | `make test` (`top_commit_*`, the last two in `top_commit_e_and_n` and `top_commit_g_and_n`) |
 | Arctangent | within 1 LSB of double-precision atan2 for every nonzero R1 | worst 1 LSB over 260,584 RTL inputs, and over every normalised 16-bit mantissa pair of the algorithm | `make test` (`unit_estimator`), `make atan-bound` |
 | Clutter rejection | 99 % of gates within 0.5 dB and 2 LSB of the NumPy chain, tone anywhere in the band | 99.95 % at E=6 order 4 (2 of 4,096 gates missed, both with a mean power below the lowest power code), 100 % in the 18 other full-band cases (every order at its shortest ensemble, at E=16 and E=32, four random configurations with averaging) and the 7 passband cases. Worst 1.998 LSB and 1.42 dB | `make test` (`clutter_*`), `make precision-study` |
 | Power and variance | within one code of the closed forms | worst 1 code | `make test` (`unit_estimator`) |
