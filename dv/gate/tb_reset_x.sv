@@ -14,7 +14,6 @@ module tb_reset_x;
   localparam logic [ApbAddrW-1:0] StatusAddr = 'h008;
   localparam logic [ApbAddrW-1:0] IrqStatusAddr = 'h00C;
   localparam logic [ApbAddrW-1:0] UnmappedAddr = 'hA80;
-  localparam logic [31:0] IdValue = 32'hCF1D_0100;
 
   logic clk;
   logic rst_n;
@@ -212,7 +211,7 @@ module tb_reset_x;
     end
 
     // register reset values and an error response
-    apb_read(IdAddr, IdValue, 1'b0);
+    apb_read(IdAddr, BlockId, 1'b0);
     apb_read(ControlAddr, '0, 1'b0);
     apb_read(StatusAddr, '0, 1'b0);
     apb_read(IrqStatusAddr, '0, 1'b0);
