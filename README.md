@@ -7,7 +7,7 @@ assertion macros).
 
 | block | top | file list | specification | register header |
 | --- | --- | --- | --- | --- |
-| Color-flow processor, release 1.0 | `cfi_top` | `rtl/cfi.f` | `doc/*.rst` | `sw/cfi_regs.h` |
+| Color-flow processor, release 1.1 | `cfi_top` | `rtl/cfi.f` | `doc/*.rst` | `sw/cfi_regs.h` |
 | Eigenvector clutter filter, release 1.1 | `cfi_ecf_top` | `rtl/ecf.f` | `doc/ecf/*.rst` | `sw/cfi_ecf_regs.h` |
 | Delay-and-sum beamformer, version 0.1 (before release) | `cfi_das_top` | `rtl/das.f` | `doc/das/*.rst` | `sw/cfi_das_regs.h` |
 
@@ -34,7 +34,7 @@ sample per clock at 360 MHz on ASAP7.
 
 - Ensembles of 4 to 32 firings, 16 to 1,024 gates and 1 to 16 beams per interleave group, up to 32,768
   samples, all set at run time.
-- Regression wall filter of order 0 to 4 with a software-loaded orthonormal basis (s1.22) in two coefficient
+- Regression wall filter of order 0 to 4 with a software-loaded orthonormal basis (s1.30) in two coefficient
   pages, projection coefficients in s18.16 and filtered samples in s18.12.
 - Exact lag-zero and lag-one autocorrelation sums (67 bits), exact axial (1 to 15 gates) and lateral (1 to 3 lines) averaging with
   correct box borders and dropped slots treated as borders.
@@ -57,7 +57,7 @@ The specification is in `doc/`: `interface.rst` (ports, registers, timing of com
 | Throughput | a sample every cycle at every legal fixed configuration, write port unstalled | 0 stall cycles at E=16 G=512 B=4, E=32 G=1024 B=1, E=4 G=1024 B=8, E=4 G=16 B=1 with one group per frame, and random legal configurations | `make test` (`top_throughput_*`) |
 | Commit stalls | one or more stalls, adding up to at most the sum of the rows of the interface chapter that apply | lowering E 32 to 4: 0 cycles (bound E_old + 6). G 1,024 to 16: 741 cycles (bound 2,192). Kl changes: 0. E 21 to 4 with N 5,376 to 640: 4,750 cycles in all (sum of the two rows 4,763). G 1,024 to 16 with N 16,384 to 128: 18,037 cycles in all (sum 18,448) | `make test` (`top_commit_*`, the last two in `top_commit_e_and_n` and `top_commit_g_and_n`) |
 | Arctangent | within 1 LSB of double-precision atan2 for every nonzero R1 | worst 1 LSB over 260,584 RTL inputs, and over every normalised 16-bit mantissa pair of the algorithm | `make test` (`unit_estimator`), `make atan-bound` |
-| Clutter rejection | 99 % of gates within 0.5 dB and 2 LSB of the NumPy chain, tone anywhere in the band | 99.95 % at E=6 order 4 (2 of 4,096 gates missed, both with a mean power below the lowest power code), 100 % in the 18 other full-band cases (every order at its shortest ensemble, at E=16 and E=32, four random configurations with averaging) and the 7 passband cases. Worst 1.998 LSB and 1.42 dB | `make test` (`clutter_*`), `make precision-study` |
+| Clutter rejection | 99 % of gates within 0.5 dB and 2 LSB of the double-precision NumPy chain on the orthonormal basis, tone anywhere in the band | lowest 99.56 % (`clutter_e6_o4_lowtone_s1`, 18 of 4,096 gates missed) over 6 cases with tones of 0 to 20 LSB, 99.95 % at E=6 order 4 and 99.98 % at E=16 order 4 in the 19 full-band cases (the other 17 at 100 %), 100 % in the 7 passband cases. The misses are gates below the lowest power code, ensembles exactly in the basis span, and two gates of small lag-one correlation (see the numeric verification chapter) | `make test` (`clutter_*`), `make precision-study` |
 | Power and variance | within one code of the closed forms | worst 1 code | `make test` (`unit_estimator`) |
 | Clock, synthesis | 360 MHz (2,778 ps) at the ASAP7 slow corner | setup met with a worst slack of +1,328 ps, 220,698 cells, 45,307 registers, 169,094 µm² with 34 fakeram7_2048x39, 8 fakeram7_256x256 and 4 fakeregfile_64x64 | `make synth` |
 | Clock, layout | no negative setup or hold slack at the slow and fast corners, every net routed, no DRC violation | every unit laid out alone at full size: worst setup slack +504 ps (WC, corner turn), worst hold slack +6 ps (BC, wall filter), 0 DRC violations, every net routed. Per-unit figures in the synthesis chapter | `make pnr` |
@@ -107,7 +107,7 @@ Its known issues are listed below. None of them is a missing feature, a data cor
 - A long run of dropped groups (for example a group start on every beat) slows the input, because the wall
   filter passes a dropped-slot token about every four cycles. The specification promises no rate for
   malformed input.
-- The clutter cases are committed as generated files of about 16 MB in `dv/tests/cases`.
+- The clutter cases are committed as generated files of about 18 MB in `dv/tests/cases`.
 
 # Eigenvector clutter filter
 
@@ -308,7 +308,7 @@ commits, pages and races), `architecture.rst`, one chapter per unit (`control.rs
 | Throughput, R ≤ W | no input stall with the output unstalled, for every legal configuration with R ≤ W | 0 stall cycles at C=64 N_in=2,048 M=16 N_out=1,024 (R = W = 32,768, P = 2), C=32 N_in=2,048 M=16 N_out=1,024 (R = W, P = 1), three more sets at R = W, three at R < W (C=4 N_in=64 M=1 N_out=16 among them) and seven random legal sets, with the input ready checked high on every edge, and output samples exactly P cycles apart within every firing | `make test` (`das_throughput_*`, `das_finding3_*`, `das_finding5_*`) |
 | Throughput, R > W | a stall of exactly R - W a firing in the steady state | exactly 4 cycles a firing at R = W + 4 with P = 1 and P = 2, and 2,231 and 3,181 in two random sets. A commit that lowered W below the previous R stalled once by exactly R_old - W_new | `make test` (`das_finding3_over_by_4*`, `das_throughput_random_stall*`, `das_throughput_reshape`) |
 | Latency | first output sample within 128 cycles of the firing's last beat, reader idle | 53 to 54 cycles at C = 4 to 64 | `make test` (`das_latency_*`) |
-| Accuracy | error power 60 dB below the double-precision output on every test firing, ρ to 4, four geometries | -70.8 dB to -80.4 dB over the 11 channel-data cases (C = 16, 32, 64, M = 1, 4, 16, ρ = 0.25 to 4, flat straight and steered, phased 45° and convex 30°), and -65.9 dB at worst over the study's 360 firings. All 12 isolated point targets peak at the double-precision line and depth, and no depth sample of the phased and convex lines is blank | `make test` (`das_accuracy_*`, `das_finding1_*`, `das_finding4_*`), `make das-precision-study` |
+| Accuracy | error power 60 dB below the double-precision output on every test firing, ρ to 4, four geometries | -70.8 dB to -80.4 dB over the 12 channel-data cases (C = 16, 32, 64, M = 1, 4, 16, ρ = 0.25 to 4, flat straight and steered, phased 45° and convex 30°, one convex case with aperture edges exactly on elements under a Hamming window), and -65.9 dB at worst over the study's 360 firings. All 12 isolated point targets peak at the double-precision line and depth, and no depth sample of the phased and convex lines is blank | `make test` (`das_accuracy_*`, `das_finding1_*`, `das_finding4_*`), `make das-precision-study` |
 | Read position | within 2^-16 samples of the double-precision delay | worst 7.6·10⁻⁶ samples over about 12,000 outputs of two lanes per run, every zero case exactly zero | `make test` (`das_lane_unit*`) |
 | Bit-exact model | every output sample equal to the model on every test | every sample of every test, and every color-flow record of the chained tests equal to the color-flow model fed with the beamformer model's output | `make test` |
 | Clock, synthesis | 2,778 ps at the slow corner for each unit alone | every unit meets: control +1,271 ps (55,803 cells), ingest +1,373 ps, line generator +1,528 ps, lane +1,543 ps (42,151 cells and 4 fakeram7_2048x39 each, 32 lanes), summation +1,707 ps, output +1,538 ps. Per-unit figures in the synthesis chapter | `make synth-das-units` |
