@@ -312,7 +312,7 @@ commits, pages and races), `architecture.rst`, one chapter per unit (`control.rs
 | Read position | within 2^-16 samples of the double-precision delay | worst 7.6·10⁻⁶ samples over about 12,000 outputs of two lanes per run, every zero case exactly zero | `make test` (`das_lane_unit*`) |
 | Bit-exact model | every output sample equal to the model on every test | every sample of every test, and every color-flow record of the chained tests equal to the color-flow model fed with the beamformer model's output | `make test` |
 | Clock, synthesis | 2,778 ps at the slow corner for each unit alone | every unit meets: control +1,271 ps (55,803 cells), ingest +1,373 ps, line generator +1,528 ps, lane +1,543 ps (42,151 cells and 4 fakeram7_2048x39 each, 32 lanes), summation +1,707 ps, output +1,538 ps. Per-unit figures in the synthesis chapter | `make synth-das-units` |
-| Coverage | 90 % of lines and branches, the test plan's cover points | 99.6 % of 1,022 lines and 98.4 % of 310 branches after the listed exclusions (99.5 % and 98.5 % before), all 110 bins of the test plan's cover points hit, and the 32 cover properties of the RTL reached | `make coverage` (`make coverage-das`) |
+| Coverage | 90 % of lines and branches, the test plan's cover points | 99.6 % of 1,029 lines and 98.4 % of 310 branches after the listed exclusions (99.5 % and 98.5 % before), all 121 bins of the test plan's cover points hit, and the 32 cover properties of the RTL reached | `make coverage` (`make coverage-das`) |
 | Mutants | every planted fault caught, at most two waived | 29 of 30 killed, 1 waived as equivalent (d04, proved by eqy) | `make mutants` (`make mutants-das`) |
 | Formal | half ownership at the buffer ports, output order, nothing lost or duplicated between issue and output, the counters | control: the four counters and the page-write refusal, unbounded (k-induction). Summation and output: order, nothing lost, added or reordered, queue never overflows, unbounded (k-induction, depth 24), and progress by BMC to 40 cycles. Ingest and line generator: half ownership and the write bus timing by BMC to 36 cycles at small sizes | `make formal` (`formal-das_ctrl`, `formal-das_order`, `formal-das_halves`) |
 
