@@ -110,16 +110,22 @@ def passband(basis, points=4096):
     return frequency[gain >= 0.5 * gain.max()]
 
 
-def make_ensembles(rng, cfg, basis):
-    """Samples as integer I and Q, shape (groups, ensemble, gates, beams)."""
+def polynomial_clutter(rng, cfg):
+    """Complex polynomial of degree up to the filter order with random coefficients, one per gate and beam."""
     ensemble, order = cfg["ensemble"], cfg["order"]
     shape = (cfg["groups"], cfg["gates"], cfg["beams"])
     n = np.arange(ensemble, dtype=np.float64)
     t = (n - n.mean()) / max(ensemble - 1, 1)
+    coeffs = rng.normal(size=shape + (order + 1,)) + 1j * rng.normal(size=shape + (order + 1,))
+    return np.einsum("...k,nk->...n", coeffs, np.vander(t, order + 1, increasing=True))
+
+
+def make_ensembles(rng, cfg, basis):
+    """Samples as integer I and Q, shape (groups, ensemble, gates, beams)."""
+    shape = (cfg["groups"], cfg["gates"], cfg["beams"])
 
     # polynomial clutter up to the filter order, peak near full scale
-    coeffs = rng.normal(size=shape + (order + 1,)) + 1j * rng.normal(size=shape + (order + 1,))
-    clutter = np.einsum("...k,nk->...n", coeffs, np.vander(t, order + 1, increasing=True))
+    clutter = polynomial_clutter(rng, cfg)
     peak = np.maximum(np.abs(clutter.real), np.abs(clutter.imag)).max(axis=-1, keepdims=True)
     clutter *= CLUTTER_PEAK / peak
     clutter_peak = np.abs(clutter).max(axis=-1, keepdims=True)
@@ -130,6 +136,13 @@ def make_ensembles(rng, cfg, basis):
         frequency = rng.choice(passband(basis), size=shape + (1,))
     else:
         frequency = rng.uniform(-0.5, 0.5, size=shape + (1,))
+    return add_tone_and_noise(rng, clutter, amplitude, frequency)
+
+
+def add_tone_and_noise(rng, clutter, amplitude, frequency):
+    """Tone of a random start phase and noise at the stated snr on the clutter, rounded to 16-bit I and Q."""
+    shape, ensemble = clutter.shape[:-1], clutter.shape[-1]
+    n = np.arange(ensemble, dtype=np.float64)
     start = rng.uniform(0, 2 * np.pi, size=shape + (1,))
     blood = amplitude * np.exp(1j * (2 * np.pi * frequency * n + start))
     noise_sigma = amplitude * 10 ** (-BLOOD_SNR_DB / 20) / np.sqrt(2)
@@ -144,27 +157,14 @@ def make_ensembles(rng, cfg, basis):
 
 def make_low_tone_ensembles(rng, cfg):
     """Clutter of unit mean power 60 dB above a tone of amplitude up to LOW_TONE_MAX LSB, as make_ensembles."""
-    ensemble, order = cfg["ensemble"], cfg["order"]
     shape = (cfg["groups"], cfg["gates"], cfg["beams"])
-    n = np.arange(ensemble, dtype=np.float64)
-    t = (n - n.mean()) / max(ensemble - 1, 1)
-
-    coeffs = rng.normal(size=shape + (order + 1,)) + 1j * rng.normal(size=shape + (order + 1,))
-    clutter = np.einsum("...k,nk->...n", coeffs, np.vander(t, order + 1, increasing=True))
+    clutter = polynomial_clutter(rng, cfg)
     clutter /= np.sqrt(np.mean(np.abs(clutter) ** 2, axis=-1, keepdims=True))
 
     amplitude = rng.uniform(0.0, LOW_TONE_MAX, size=shape + (1,))
     clutter *= amplitude * 10 ** (CLUTTER_TO_BLOOD_DB / 20)
     frequency = rng.uniform(-0.5, 0.5, size=shape + (1,))
-    start = rng.uniform(0, 2 * np.pi, size=shape + (1,))
-    blood = amplitude * np.exp(1j * (2 * np.pi * frequency * n + start))
-    noise_sigma = amplitude * 10 ** (-BLOOD_SNR_DB / 20) / np.sqrt(2)
-    noise = noise_sigma * (rng.normal(size=shape + (ensemble,)) + 1j * rng.normal(size=shape + (ensemble,)))
-
-    signal = clutter + blood + noise
-    i = np.clip(np.round(signal.real), -FULL_SCALE - 1, FULL_SCALE).astype(np.int64)
-    q = np.clip(np.round(signal.imag), -FULL_SCALE - 1, FULL_SCALE).astype(np.int64)
-    return np.moveaxis(i, -1, 1), np.moveaxis(q, -1, 1)
+    return add_tone_and_noise(rng, clutter, amplitude, frequency)
 
 
 def build_cases(seed, random_count, full_random_count):
