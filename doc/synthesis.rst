@@ -7,9 +7,8 @@ on every data port, on a virtual clock of the same period. The memory macros ent
 RAM wrappers. The reset input is a false path until placement has buffered its net, and that is the only
 timing exception.
 
-The figures below were measured by ``make synth`` on the RTL as committed, after the filter output was widened
-to s18.12 and the sums to 67 and 73 bits. They come from the synthesis tool's own timing with its wire
-estimate. Hold is timed only after layout (see Layout).
+The figures below were measured by ``make synth-cfi`` on the release 1.1 RTL, with the s1.30 basis. They come
+from the synthesis tool's own timing with its wire estimate. Hold is timed only after layout (see Layout).
 
 .. list-table:: Totals
    :header-rows: 1
@@ -17,14 +16,14 @@ estimate. Hold is timed only after layout (see Layout).
    * - Quantity
      - Value
    * - Cells
-     - 220,698, of which 45,307 are registers
+     - 246,952, of which 46,555 are registers
    * - Area
-     - 169,094 µm², macros included
+     - 172,813 µm², macros included
    * - Worst setup slack
-     - +1,328 ps, ``penable_i`` to ``prdata_o`` (no failing endpoint)
+     - +1,341 ps, ``psel_i`` to ``prdata_o`` (no failing endpoint)
    * - Macros
      - 34 fakeram7_2048x39 (corner-turn banks and post-processing buffer), 8 fakeram7_256x256 (averaging line
-       buffer), 4 fakeregfile_64x64 (coefficient store)
+       buffer), 6 fakeregfile_64x64 (coefficient store, three for each of its two copies)
 
 .. list-table:: Worst path ending in each unit
    :header-rows: 1
@@ -33,38 +32,39 @@ estimate. Hold is timed only after layout (see Layout).
      - Slack (ps)
      - Path
    * - Control
-     - 1,459
-     - ``penable_i`` to a counter register
+     - 1,504
+     - ``pwrite_i`` to a counter register
    * - Ingest
-     - 1,490
+     - 1,566
      - ``s_axis_tvalid_i`` to the gate counter
    * - Corner turn
-     - 1,557
-     - port write enable to a bank's registered read row
+     - 1,726
+     - descriptor queue read pointer to the last-gate register
    * - Wall filter
-     - 1,579
-     - registered basis row to a projection multiplier stage
+     - 1,683
+     - registered projection coefficient to a subtraction multiplier stage
    * - Autocorrelation
-     - 1,596
+     - 1,727
      - operand register to a product stage
    * - Spatial averaging
-     - 1,617
-     - credit count to the leaving tap of the axial running sum
+     - 1,744
+     - credit count to the metadata register of the axial stage
    * - Estimator
-     - 1,628
-     - reciprocal to the variance product
+     - 1,713
+     - reciprocal to a product stage of the arctangent
    * - Post-processing
-     - 1,695
-     - context write pointer to the input buffer
+     - 1,801
+     - descriptor issue pointer to the context register
    * - AXI writer
-     - 1,570
+     - 1,631
      - ``m_axi_wready_i`` to the W data register
 
 Earlier runs of the same target missed the clock by 291 ps in the wall filter's subtraction sums and the
 autocorrelation products, and then by 74 ps from the APB address to the counters. The sums were split into
 short carry segments, the basis rows were registered inside the filter, and the APB address is registered
-before the access phase decodes it. The widening of the filter output added no failing path, because the wider products
-are cut into wider or more pieces and the wider sums are split near their middle.
+before the access phase decodes it. Neither the wider filter output nor the s1.30 basis added a failing
+path, because the wider products are cut into wider or more pieces and the wider sums are split near their
+middle.
 
 Layout
 ======
@@ -90,9 +90,16 @@ delay or an endpoint is unconstrained, a signal net has no wire, the router or t
 finds a violation, the reset is not timed, the macro count differs from the budget, or a setup or hold slack at
 either corner is negative.
 
-The figures below were measured by ``make pnr`` on the RTL as committed. Cells after layout include the clock
-tree, the port buffers and the hold buffers, but no filler, tap or decap cells. Hold buffers are counted
-separately as well. Area counts those cells and the macros. Slack is in picoseconds.
+The wall filter and the control unit were laid out on the release 1.1 RTL by the layout step of ``make pnr
+UNITS="cfi_wall_filter cfi_ctrl"``, and ``make equiv-cfi`` with the same units proved both routed netlists
+equal to the RTL (49 s and 5 s). The other seven units were not laid out again, because their RTL has not
+changed since ``make pnr`` measured their rows. Release 1.1 changes only the two units above and the package
+parameters that they alone use, and the one other change since then is a simulation assertion in the shared
+fifo.
+
+Cells after layout include the clock tree, the port buffers and the hold buffers, but no filler, tap or decap
+cells. Hold buffers are counted separately as well. Area counts those cells and the macros. Slack is in
+picoseconds.
 
 .. list-table:: Layout of each unit
    :header-rows: 1
@@ -110,17 +117,17 @@ separately as well. Area counts those cells and the macros. Slack is in picoseco
      - DRC violations
      - Routed nets
    * - Control
-     - 4,170
-     - 9,436
-     - 4,332
-     - 1,986
-     - 4
-     - 924
-     - 42
-     - 1,215
-     - 7
+     - 4,448
+     - 12,080
+     - 6,432
+     - 2,676
+     - 6
+     - 870
+     - 17
+     - 1,190
+     - 8
      - 0
-     - 9,757 of 9,757
+     - 12,475 of 12,475
    * - Ingest
      - 2,064
      - 4,464
@@ -146,17 +153,17 @@ separately as well. Area counts those cells and the macros. Slack is in picoseco
      - 0
      - 24,188 of 24,188
    * - Wall filter
-     - 95,063
-     - 116,245
-     - 20,079
-     - 14,511
+     - 112,998
+     - 136,555
+     - 21,328
+     - 16,970
      - 0
-     - 1,587
-     - 34
-     - 1,790
-     - 6
+     - 1,543
+     - 25
+     - 1,747
+     - 8
      - 0
-     - 121,703 of 121,703
+     - 144,458 of 144,458
    * - Autocorrelation
      - 47,425
      - 55,918
@@ -222,7 +229,7 @@ Every unit meets setup and hold at both corners, with every net routed and no de
 smallest setup slack, 504 ps, is on the combinational path of the corner turn from ``desc_valid_i`` to
 ``desc_ready_o``. There the port clock leaves at the latest arrival of the tree (459 ps) and is captured at the
 earliest (232 ps). Hold at the fast corner ends near the repair margin, as expected. Hold buffers make up
-from a seventh (autocorrelation) to nearly half (control) of the cells after layout, because the 50 ps clock
+from a seventh (autocorrelation) to over half (control) of the cells after layout, because the 50 ps clock
 uncertainty holds for hold checks as well as for setup.
 
 The routed netlist and DEF of each unit are ``build/pnr/<unit>/results/asap7/<unit>/base/6_final.v`` and

@@ -59,9 +59,9 @@ The specification is in `doc/`: `interface.rst` (ports, registers, timing of com
 | Arctangent | within 1 LSB of double-precision atan2 for every nonzero R1 | worst 1 LSB over 260,584 RTL inputs, and over every normalised 16-bit mantissa pair of the algorithm | `make test` (`unit_estimator`), `make atan-bound` |
 | Clutter rejection | 99 % of gates within 0.5 dB and 2 LSB of the double-precision NumPy chain on the orthonormal basis, tone anywhere in the band | lowest 99.56 % (`clutter_e6_o4_lowtone_s1`, 18 of 4,096 gates missed) over 6 cases with tones of 0 to 20 LSB, 99.95 % at E=6 order 4 and 99.98 % at E=16 order 4 in the 19 full-band cases (the other 17 at 100 %), 100 % in the 7 passband cases. The misses are gates below the lowest power code, ensembles exactly in the basis span, and two gates of small lag-one correlation (see the numeric verification chapter) | `make test` (`clutter_*`), `make precision-study` |
 | Power and variance | within one code of the closed forms | worst 1 code | `make test` (`unit_estimator`) |
-| Clock, synthesis | 360 MHz (2,778 ps) at the ASAP7 slow corner | setup met with a worst slack of +1,328 ps, 220,698 cells, 45,307 registers, 169,094 µm² with 34 fakeram7_2048x39, 8 fakeram7_256x256 and 4 fakeregfile_64x64 | `make synth` |
-| Clock, layout | no negative setup or hold slack at the slow and fast corners, every net routed, no DRC violation | every unit laid out alone at full size: worst setup slack +504 ps (WC, corner turn), worst hold slack +6 ps (BC, wall filter), 0 DRC violations, every net routed. Per-unit figures in the synthesis chapter | `make pnr` |
-| Netlists | routed netlists equal to the RTL, block netlist passes a top-level test and leaves reset known from X | all nine routed netlists proved equivalent, `top_smoke` passes on the synthesized block, every control output known after reset from an X start | `make pnr` (`make netcheck`) |
+| Clock, synthesis | 360 MHz (2,778 ps) at the ASAP7 slow corner | setup met with a worst slack of +1,341 ps on the release 1.1 RTL, 246,952 cells, 46,555 registers, 172,813 µm² with 34 fakeram7_2048x39, 8 fakeram7_256x256 and 6 fakeregfile_64x64 | `make synth-cfi` |
+| Clock, layout | no negative setup or hold slack at the slow and fast corners, every net routed, no DRC violation | every unit laid out alone at full size: worst setup slack +504 ps (WC, corner turn), worst hold slack +7 ps (BC, spatial averaging and AXI writer), 0 DRC violations, every net routed. The wall filter (+1,543 ps WC setup, +8 ps BC hold) and the control unit (+870 ps, +8 ps) were laid out again on the release 1.1 RTL. The other seven units were not, because their RTL has not changed. Per-unit figures in the synthesis chapter | `make pnr` (`UNITS="cfi_wall_filter cfi_ctrl"` for release 1.1) |
+| Netlists | routed netlists equal to the RTL, block netlist passes a top-level test and leaves reset known from X | all nine routed netlists proved equivalent, the wall filter and the control unit again on the release 1.1 RTL. On the release 1.1 block netlist, `top_smoke` passes with its 512 records equal to the model, and every control output is known after reset from an X start, with the ID reading 0xCF1D0101 | `make equiv-cfi`, `make gate-cfi` |
 | Coverage | 90 % of lines and branches | 100 % of 1,511 lines and 566 branches after the listed exclusions (99.3 % and 98.8 % before), every cover point of the test plan hit | `make coverage` |
 | Mutants | every planted fault caught, at most two waived | 29 of 30 killed, 1 waived as equivalent | `make mutants` |
 | Formal | ownership, ordering, nothing lost, progress, at small sizes | corner turn: ownership proved unbounded (PDR), write ordering unbounded (k-induction, length 4). Writer: outstanding limit, 4 KB rule, buffered bursts and start latency unbounded (k-induction), burst beats and WLAST by BMC to 20 cycles, record order by BMC to 14. Control counters: saturation, step and clear unbounded | `make formal` |
