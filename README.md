@@ -66,12 +66,24 @@ The specification is in `doc/`: `interface.rst` (ports, registers, timing of com
 | Mutants | every planted fault caught, at most two waived | 29 of 30 killed, 1 waived as equivalent | `make mutants` |
 | Formal | ownership, ordering, nothing lost, progress, at small sizes | corner turn: ownership proved unbounded (PDR), write ordering unbounded (k-induction, length 4). Writer: outstanding limit, 4 KB rule, buffered bursts and start latency unbounded (k-induction), burst beats and WLAST by BMC to 20 cycles, record order by BMC to 14. Control counters: saturation, step and clear unbounded | `make formal` |
 
-## Release 1.0
+## Release 1.1
 
-The ID register reads 0xCF1D0100 (block code 0xCF1D, version 1.0). This release contains every unit of the
-chain at the full parameter range, the filter at s18.16 projections and s18.12 output, which meets the
-clutter-rejection target with the tone anywhere in the band, the layout of every unit at both corners with its
-routed netlist proved equal to the RTL, and the proofs of the corner turn, the writer and the control counters.
+The ID register reads 0xCF1D0101 (block code 0xCF1D, version 1.1). This release contains every unit of the
+chain at the full parameter range, the filter at s18.16 projections and s18.12 output, the layout of every unit
+at both corners with its routed netlist proved equal to the RTL, and the proofs of the corner turn, the writer
+and the control counters. Release 1.1 changes the following.
+
+- The basis is held in s1.30, the whole 32-bit APB data word, instead of s1.22, and the projection and
+  subtraction round at the matching points. Software must write each coefficient as an s1.30 word. The
+  clutter-rejection target is met against a double-precision chain that filters with the orthonormal basis
+  itself, on which the 24-bit basis let clutter through at about 2^-23 of its amplitude.
+- The coefficient store's two copies are 64 x 160 bits, in three regfile macros each. The wall filter and the
+  control unit are laid out again and proved equal to the release 1.1 RTL. The other seven units are
+  unchanged and keep their release 1.0 layouts and proofs.
+- The interface chapter bounds the commit stalls by the sum of the rows that apply and the counter latency by
+  8 cycles, and states a beat that completes a frame on the edge that clears ENABLE, a request pending at
+  that edge and the active set after reset.
+
 Its known issues are listed below. None of them is a missing feature, a data corruption or a hang.
 
 ## Known issues
@@ -82,7 +94,7 @@ Its known issues are listed below. None of them is a missing feature, a data cor
 - The layout is signed off unit by unit, because the block is over 200,000 cells. The ports of each unit are
   timed against a virtual clock that follows the clock tree, with a fifth of the period on each side, so the
   paths between units are checked by those budgets and not on one layout of the whole block. Hold buffers are
-  14 % to 46 % of each unit's cells, because the 50 ps clock uncertainty applies to hold as well. DRC is the
+  14 % to 53 % of each unit's cells, because the 50 ps clock uncertainty applies to hold as well. DRC is the
   router's own check, and no separate ASAP7 sign-off deck was run.
 - Equivalence is proved unit by unit, so the wiring between units in `cfi_top` is checked only by the gate-level
   run of `top_smoke` on the synthesized block, which has no timing. The proofs take every power-up of the
