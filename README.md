@@ -366,9 +366,10 @@ commits, pages and races), `architecture.rst`, one chapter per unit (`control.rs
 
 The test command is `make ci`, which runs `make lint` and `make elab`, then `make formal`, `make coverage` and
 `make mutants` side by side, each with its own build folder and a share of the cores, and `make test` last,
-over the three blocks. `.ci/run` calls it, and it took 28 minutes on 8 cores (`make ci` from a clean clone,
-294 tests), of which the clutter filter's coverage run took 22. `make synth`, `make synth-ecf-units`,
-`make synth-das-units`, `make pnr` and `make netcheck` run outside CI. The color-flow processor and the
+over the three blocks. `.ci/run` calls it, and it took 38 minutes on 8 cores (`bash .ci/run` from a clean
+clone with an empty HOME, 306 tests), with synthesis and layout runs sharing the machine for part of that
+time. `make synth`, `make synth-ecf-units`, `make synth-das-units`, `make pnr` and `make netcheck` run outside
+CI. The color-flow processor and the
 eigenvector clutter filter are laid out unit by unit from one flow configuration (`syn/config.mk`) and one SDC
 (`syn/cfi.sdc`): every color-flow unit at full size, and the eigenvector clutter filter's units whole or as their
 sub-units, as its known issues say. The beamformer has no layout yet.
