@@ -361,6 +361,9 @@ commits, pages and races), `architecture.rst`, one chapter per unit (`control.rs
   The checks' assertions catch them, so they measure those checks rather than the tests. The table keeps them,
   as its rules require.
 - The branch of a counter that saturates is reached only in the control unit's proof, never in simulation.
+- The random edge-grid runs place channels exactly on the aperture edge (D = H) but never one LSB either side.
+  Those neighbours are reached only by `das_apod_edge_tie` and the lane bench. The double-precision beamformer
+  takes h without the clamp to 2^27 - 1 units of 2^-16 samples, which the Geometry section does not state.
 
 # Building and testing
 
