@@ -11,7 +11,7 @@ DAS_F := rtl/das.f
 DAS_TOP := cfi_das_top
 TEST_LISTS := dv/tests.list:$(RTL_F):$(TOP) dv/ecf/tests.list:$(ECF_F):$(ECF_TOP) dv/das/tests.list:$(DAS_F):$(DAS_TOP)
 
-.PHONY: ci lint test elab tables cases precision-study ecf-cases ecf-precision-study ecf-jacobi-study synth synth-cfi synth-ecf synth-ecf-units pnr atan-bound formal clean mutants \
+.PHONY: ci lint test elab tables cases precision-study ecf-cases ecf-precision-study ecf-jacobi-study synth synth-cfi synth-ecf synth-das synth-ecf-units pnr atan-bound formal clean mutants \
   das-cases das-precision-study synth-das-units
 
 # the long checks run side by side, each with its own build folder and a share of the cores, and the tests last
@@ -47,7 +47,7 @@ tables:
 	python3 rtl/gen_ecf_rsqrt_table.py > rtl/cfi_ecf_rsqrt_table_pkg.sv
 	python3 rtl/gen_das_recip_table.py > rtl/cfi_das_recip_table_pkg.sv
 
-synth: synth-cfi synth-ecf
+synth: synth-cfi synth-ecf synth-das
 
 # one block's synthesis at the slow corner: reports in build/synth (color flow) or build/synth_ecf. Each fails
 # on a missed clock.
@@ -62,22 +62,32 @@ synth-cfi:
 	cat $(SYNTH_OUT)/units.rpt
 	$(SYNTH_CHECK) $(SYNTH_OUT)
 
-# the eigenvector clutter filter with its units kept, on 4 threads by default, timed as one netlist; fails on a
-# missed clock
-ECF_SYNTH_OUT := build/synth_ecf
-ECF_SYNTH_THREADS ?= 4
-synth-ecf:
-	$(SYNTH_ECF_RUN) $(ECF_SYNTH_OUT) $(ECF_SYNTH_THREADS) || { tail -20 $(ECF_SYNTH_OUT)/synth.log; exit 1; }
-	cat $(ECF_SYNTH_OUT)/summary.rpt $(ECF_SYNTH_OUT)/results.rpt $(ECF_SYNTH_OUT)/memories.rpt
-	grep -E '^(unit|Endpoint)' $(ECF_SYNTH_OUT)/units.rpt
-	slack=$$(awk '$$1 == "worst" {print $$3; exit}' $(ECF_SYNTH_OUT)/timing.rpt); \
-	[ -n "$$slack" ] || { echo "no worst slack in $(ECF_SYNTH_OUT)/timing.rpt"; exit 1; }; \
-	estimate=$$(awk '$$1 == "estimate" {print $$3}' $(ECF_SYNTH_OUT)/estimate_slack.rpt); \
-	echo "worst setup slack $$slack ps, $$(grep -c '^Endpoint' $(ECF_SYNTH_OUT)/timing.rpt || true) failing endpoints listed"; \
+# a whole-block synthesis with its units kept, timed as one netlist: fails on a missed clock, as written or by
+# the estimate of layout; the words are the run command, the report folder and the top
+define kept_synth
+	$(1) || { tail -20 $(2)/synth.log; exit 1; }
+	cat $(2)/summary.rpt $(2)/results.rpt $(2)/memories.rpt
+	grep -E '^(unit|Endpoint)' $(2)/units.rpt
+	slack=$$(awk '$$1 == "worst" {print $$3; exit}' $(2)/timing.rpt); \
+	[ -n "$$slack" ] || { echo "no worst slack in $(2)/timing.rpt"; exit 1; }; \
+	estimate=$$(awk '$$1 == "estimate" {print $$3}' $(2)/estimate_slack.rpt); \
+	echo "worst setup slack $$slack ps, $$(grep -c '^Endpoint' $(2)/timing.rpt || true) failing endpoints listed"; \
 	echo "worst setup slack by the estimate of layout $$estimate ps"; \
 	if awk -v slack=$$slack -v estimate=$$estimate \
 	  'BEGIN {exit !(slack < 0 || estimate !~ /^-?[0-9.]+$$/ || estimate < 0)}'; then \
-	  echo "cfi_ecf_top misses the clock"; exit 1; fi
+	  echo "$(3) misses the clock"; exit 1; fi
+endef
+
+# the eigenvector clutter filter and the beamformer with their units kept, on 4 threads by default
+ECF_SYNTH_OUT := build/synth_ecf
+ECF_SYNTH_THREADS ?= 4
+synth-ecf:
+	$(call kept_synth,$(SYNTH_ECF_RUN) $(ECF_SYNTH_OUT) $(ECF_SYNTH_THREADS),$(ECF_SYNTH_OUT),$(ECF_TOP))
+
+DAS_SYNTH_OUT := build/synth_das
+DAS_SYNTH_THREADS ?= 4
+synth-das:
+	$(call kept_synth,$(SYNTH_DAS_RUN) $(DAS_SYNTH_OUT) $(DAS_SYNTH_THREADS),$(DAS_SYNTH_OUT),$(DAS_TOP))
 
 cases:
 	python3 dv/numpy/clutter_cases.py
@@ -131,32 +141,38 @@ ECF_UNITS := cfi_ecf_ctrl cfi_ecf_ingest cfi_ecf_corner_turn cfi_ecf_correlator 
 synth-ecf-units:
 	$(call unit_synth,$(or $(UNITS),$(ECF_UNITS)),build/synth_ecf,$(ECF_F))
 
-# layout of each unit of both blocks, or of those named by UNITS; pnr-ecf lays out the eigenvector clutter
-# filter's alone. The correlator is laid out as its widest lane and the solver as its sub-units, which the
+# layout of each unit of the three blocks, or of those named by UNITS; pnr-ecf and pnr-das lay out one block's
+# units alone. The correlator is laid out as its widest lane and the solver as its sub-units, which the
 # synthesis chapter lists.
 CFI_PNR_UNITS := cfi_ctrl cfi_ingest cfi_corner_turn cfi_wall_filter cfi_autocorr cfi_spatial_avg cfi_estimator \
   cfi_postproc cfi_axi_writer
 ECF_PNR_UNITS := cfi_ecf_output cfi_ecf_ingest cfi_ecf_ctrl cfi_ecf_corner_turn cfi_ecf_block_store \
   cfi_ecf_corr_lane cfi_ecf_sv_lane cfi_ecf_sv_cstore cfi_ecf_sv_seq cfi_ecf_sv_tree cfi_ecf_rsqrt \
   cfi_ecf_jacobi cfi_ecf_filter
+DAS_PNR_UNITS := cfi_das_output cfi_das_ingest cfi_das_sum cfi_das_linegen cfi_das_lane cfi_das_ctrl
 
-.PHONY: pnr-ecf
+.PHONY: pnr-ecf pnr-das
 pnr:
-	bash tools/pnr.sh $(or $(UNITS),$(CFI_PNR_UNITS) $(ECF_PNR_UNITS))
+	bash tools/pnr.sh $(or $(UNITS),$(CFI_PNR_UNITS) $(ECF_PNR_UNITS) $(DAS_PNR_UNITS))
 	$(MAKE) netcheck
 
 pnr-ecf:
 	bash tools/pnr.sh $(or $(UNITS),$(ECF_PNR_UNITS))
 	$(MAKE) equiv-ecf
 
+pnr-das:
+	bash tools/pnr.sh $(or $(UNITS),$(DAS_PNR_UNITS))
+	$(MAKE) equiv-das
+
 # routed netlist of each unit against its RTL, then each block's netlist in the simulator
-equiv-cfi: EQUIV_UNITS = $(if $(UNITS),$(filter-out cfi_ecf_%,$(UNITS)),$(CFI_PNR_UNITS))
+equiv-cfi: EQUIV_UNITS = $(if $(UNITS),$(filter-out cfi_ecf_% cfi_das_%,$(UNITS)),$(CFI_PNR_UNITS))
 equiv-ecf: EQUIV_UNITS = $(if $(UNITS),$(filter cfi_ecf_%,$(UNITS)),$(ECF_PNR_UNITS))
+equiv-das: EQUIV_UNITS = $(if $(UNITS),$(filter cfi_das_%,$(UNITS)),$(DAS_PNR_UNITS))
 
-.PHONY: equiv equiv-cfi equiv-ecf gate netcheck
-equiv: equiv-cfi equiv-ecf
+.PHONY: equiv equiv-cfi equiv-ecf equiv-das gate netcheck
+equiv: equiv-cfi equiv-ecf equiv-das
 
-equiv-cfi equiv-ecf:
+equiv-cfi equiv-ecf equiv-das:
 	status=0; \
 	for unit in $(EQUIV_UNITS); do \
 	  bash tools/equiv.sh $$unit build/pnr/$$unit/results/asap7/$$unit/base/6_final.v \
@@ -165,14 +181,17 @@ equiv-cfi equiv-ecf:
 	exit $$status
 
 # each block's synthesized netlist in the simulator: the reset check from X and one top-level test
-.PHONY: gate-cfi gate-ecf
-gate: gate-cfi gate-ecf
+.PHONY: gate-cfi gate-ecf gate-das
+gate: gate-cfi gate-ecf gate-das
 
 gate-cfi:
 	bash tools/gate_sim.sh cfi
 
 gate-ecf:
 	bash tools/gate_sim.sh ecf
+
+gate-das:
+	bash tools/gate_sim.sh das
 
 netcheck: equiv gate
 
