@@ -8,3 +8,4 @@ SYNTH_RUN ?= gatesyn tools/synth.tcl
 SYNTH_CHECK ?= bash tools/synth_check.sh
 SYNTH_UNIT_RUN ?= gatesyn tools/synth_unit.tcl
 SYNTH_ECF_RUN ?= bash tools/synth_ecf.sh
+SYNTH_DAS_RUN ?= bash tools/synth_das.sh
