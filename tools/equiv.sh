@@ -15,10 +15,11 @@ netlist=$(realpath "$netlist")
 [ -z "$stages" ] || stages=$(realpath "$stages")
 cd "$(dirname "$0")/.."
 
-# the eigenvector clutter filter's modules are read from its own file list
+# the clutter filter's and the beamformer's modules are read from their own file lists
 list=rtl/cfi.f
 case $unit in
   cfi_ecf_*) list=rtl/ecf.f ;;
+  cfi_das_*) list=rtl/das.f ;;
 esac
 
 # the checker refuses paths through links and inputs in its own folder

@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# words: units to lay out (every unit of both blocks if none); a unit may be any module of either block,
+# words: units to lay out (every unit of the three blocks if none); a unit may be any module of a block,
 # such as one lane of the solver, and takes its parameters' defaults
 set -eo pipefail
 
@@ -8,7 +8,8 @@ if [ ${#units[@]} -eq 0 ]; then
   units=(cfi_ctrl cfi_ingest cfi_corner_turn cfi_wall_filter cfi_autocorr cfi_spatial_avg cfi_estimator
     cfi_postproc cfi_axi_writer
     cfi_ecf_output cfi_ecf_ingest cfi_ecf_ctrl cfi_ecf_corner_turn cfi_ecf_block_store cfi_ecf_corr_lane
-    cfi_ecf_sv_lane cfi_ecf_sv_cstore cfi_ecf_sv_seq cfi_ecf_sv_tree cfi_ecf_rsqrt cfi_ecf_jacobi cfi_ecf_filter)
+    cfi_ecf_sv_lane cfi_ecf_sv_cstore cfi_ecf_sv_seq cfi_ecf_sv_tree cfi_ecf_rsqrt cfi_ecf_jacobi cfi_ecf_filter
+    cfi_das_output cfi_das_ingest cfi_das_sum cfi_das_linegen cfi_das_lane cfi_das_ctrl)
 fi
 cores=${NUM_CORES:-4}
 root=$(pwd)
@@ -20,10 +21,11 @@ for unit in "${units[@]}"; do
   work=$root/build/pnr/$unit
   results=$work/results/asap7/$unit/base
   echo "== $unit"
-  # the eigenvector clutter filter's modules are read from its own file list
+  # the clutter filter's and the beamformer's modules are read from their own file lists
   list=rtl/cfi.f
   case $unit in
     cfi_ecf_*) list=rtl/ecf.f ;;
+    cfi_das_*) list=rtl/das.f ;;
   esac
   start=$SECONDS
 
