@@ -37,6 +37,12 @@ MACROS = {
     "cfi_ecf_flt_out": 0,
     "cfi_ecf_flt_check": 0,
     "cfi_ecf_output": 0,
+    "cfi_das_ctrl": 0,
+    "cfi_das_ingest": 0,
+    "cfi_das_linegen": 14,
+    "cfi_das_lane": 4,
+    "cfi_das_sum": 0,
+    "cfi_das_output": 2,
 }
 
 SIGNOFF_LINE = re.compile(
