@@ -2,23 +2,21 @@
 
 module cfi_das_lane
   import cfi_das_pkg::*;
-#(
-    parameter int unsigned LaneIndex = 0
-) (
-    input  logic                                                          clk_i,
-    input  logic                                                          rst_ni,
-    input  cfi_das_issue_t                                                issue_i,
-    input  cfi_das_write_t                                                write_i,
-    input  cfi_das_pos_t      [Pages-1:0][        Slots-1:0]              positions_i,
-    input  logic              [Pages-1:0][WindowEntries-1:0][WindowW-1:0] window_i,
-    output cfi_das_lane_out_t                                             out_o
+(
+    input  logic                                                             clk_i,
+    input  logic                                                             rst_ni,
+    input  logic              [LaneIdxW-1:0]                                 lane_i,
+    input  cfi_das_issue_t                                                   issue_i,
+    input  cfi_das_write_t                                                   write_i,
+    input  cfi_das_pos_t      [   Pages-1:0][        Slots-1:0]              positions_i,
+    input  logic              [   Pages-1:0][WindowEntries-1:0][WindowW-1:0] window_i,
+    output cfi_das_lane_out_t                                                out_o
 );
 
   localparam int unsigned Halves = 2;
   localparam int unsigned WordW = 2 * SampleW;
   localparam int unsigned WordIdxW = BufferAddrW - 1;
-  localparam logic [QuadIdxW-1:0] Quad = QuadIdxW'(LaneIndex / BeatChannels);
-  localparam int unsigned Member = LaneIndex % BeatChannels;
+  localparam int unsigned MemberW = LaneIdxW - QuadIdxW;
 
   // stage of each result, counted from the issue
   localparam int unsigned ApodLatency = 7;
@@ -36,6 +34,8 @@ module cfi_das_lane
   localparam int unsigned ProductW = CordicW + WeightW + 1;
   localparam int unsigned RoundBits = 16;
 
+  logic [QuadIdxW-1:0] quad;
+  logic [MemberW-1:0] member;
   cfi_das_pos_t element;
   logic enable;
 
@@ -90,9 +90,11 @@ module cfi_das_lane
   logic signed [ProductW-1:0] product_im;
   cfi_das_lane_out_t out_q;
 
-  // element and mask bit of the issued slot
+  // quad and member of this lane's channels, element and mask bit of the issued slot
+  assign quad = lane_i[LaneIdxW-1:MemberW];
+  assign member = lane_i[MemberW-1:0];
   assign element = positions_i[issue_i.tag.page][issue_i.tag.slot];
-  assign enable  = issue_i.mask[{issue_i.tag.slot, LaneIdxW'(LaneIndex)}];
+  assign enable = issue_i.mask[{issue_i.tag.slot, lane_i}];
 
   cfi_das_lane_delay u_delay (
       .clk_i           (clk_i),
@@ -137,7 +139,7 @@ module cfi_das_lane
     if (!rst_ni) begin
       write_valid_q <= 1'b0;
     end else begin
-      write_valid_q <= write_i.valid && (write_i.quad == Quad);
+      write_valid_q <= write_i.valid && (write_i.quad == quad);
     end
   end
 
@@ -145,7 +147,7 @@ module cfi_das_lane
     write_half_q   <= write_i.half;
     write_parity_q <= write_i.index[0];
     write_addr_q   <= {write_i.slot, write_i.index[WordIdxW:1]};
-    write_data_q   <= write_i.data[Member];
+    write_data_q   <= write_i.data[member];
   end
 
   // buffer ports, the write wins the address mux
@@ -284,6 +286,7 @@ module cfi_das_lane
   };
 
   `CFI_ASSERT(LaneLatencyMatch, LaneLatency == OutStage)
+  `CFI_ASSERT(MemberWidthMatch, (1 << MemberW) == BeatChannels)
   `CFI_ASSERT(TauKnown, tau_valid |-> !$isunknown(tau))
   `CFI_ASSERT(WriteAvoidsReadHalf, !(read_valid && write_valid_q && (write_half_q == read_half)))
   `CFI_ASSERT_KNOWN(OutKnown, out_o)

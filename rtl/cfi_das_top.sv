@@ -209,11 +209,10 @@ module cfi_das_top
       assign lane_positions[page][1] = positions[page][lane+Lanes];
     end
 
-    cfi_das_lane #(
-        .LaneIndex(lane)
-    ) u_lane (
+    cfi_das_lane u_lane (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
+        .lane_i     (LaneIdxW'(lane)),
         .issue_i    (issue_copy[lane/LanesPerCopy]),
         .write_i    (write),
         .positions_i(lane_positions),

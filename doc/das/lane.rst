@@ -2,7 +2,7 @@ Lane
 ====
 
 The lane (``cfi_das_lane``) forms the contribution of one channel to one output sample. The block has 32
-lanes, and lane t (parameter ``LaneIndex``) holds the records of channels t and t + 32 in its own buffers.
+lanes, and lane t (input ``lane_i``) holds the records of channels t and t + 32 in its own buffers.
 Every cycle it takes the issue broadcast by the line generator, computes the channel's read position from
 the focal point and the element position, reads the two record samples around it, interpolates them, rotates
 the result by the channel's phase, weights it by the apodization window and hands it to the summation. The
@@ -44,6 +44,11 @@ Ports
      - in
      - logic
      - clock and active-low asynchronous reset
+   * - ``lane_i``
+     - in
+     - ``logic [LaneIdxW-1:0]``
+     - the lane's index t, a constant of the top. The lane is one module for every t, so synthesis and
+       layout build it once
    * - ``issue_i``
      - in
      - ``cfi_das_issue_t``

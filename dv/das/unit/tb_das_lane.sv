@@ -40,11 +40,10 @@ module tb_das_lane;
   longint tau_checked;
 
   for (genvar k = 0; k < LanesTested; k++) begin : gen_lane
-    cfi_das_lane #(
-        .LaneIndex(LaneUnderTest[k])
-    ) u_lane (
+    cfi_das_lane u_lane (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
+        .lane_i     (LaneIdxW'(LaneUnderTest[k])),
         .issue_i    (issue),
         .write_i    (write),
         .positions_i(positions[k]),
