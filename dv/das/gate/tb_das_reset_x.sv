@@ -1,8 +1,10 @@
 module tb_das_reset_x;
 
-  localparam time HalfPeriod = 1.389ns;
-  localparam time ResetSkew = 200ps;
-  localparam time PowerUpTime = 10ns;
+  // real delays, none below the 10 ps precision that the cell models set
+  localparam realtime HalfPeriod = 1.389ns;
+  localparam realtime SettleTime = 50ps;
+  localparam realtime ResetSkew = 200ps;
+  localparam realtime PowerUpTime = 10ns;
   localparam int unsigned ResetCycles = 4;
   localparam int unsigned SettleCycles = 4;
   localparam int unsigned WatchCycles = 32;
@@ -235,7 +237,7 @@ module tb_das_reset_x;
     error = sample.pslverr;
     @(negedge clk);
     apb_idle();
-    #1ps;
+    #SettleTime;
   endtask
 
   task automatic apb_access(input logic write, input logic [AddrW-1:0] addr, input logic [DataW-1:0] wdata,
@@ -292,7 +294,7 @@ module tb_das_reset_x;
     int unsigned waits;
     logic error;
     rst_n = 1'b1;
-    #1ps;
+    #SettleTime;
     check_controls({name, ", reset released"}, 1'b0);
     @(sample);
     waits = 0;
@@ -331,7 +333,7 @@ module tb_das_reset_x;
     // first reset, from an unknown state
     #PowerUpTime;
     rst_n = 1'b0;
-    #1ps;
+    #SettleTime;
     check_controls("first reset asserted", 1'b0);
     watching = 1'b1;
     clock_on = 1'b1;
@@ -346,7 +348,7 @@ module tb_das_reset_x;
     rst_n = 1'b1;
     offer_beat('0);
     apb_setup(1'b0, reset_values[0].addr, '0, '0);
-    #1ps;
+    #SettleTime;
     check_controls("first reset released", 1'b0);
     @(sample);
     if (sample.s_axis_tready !== 1'b0 || sample.pready !== 1'b0)
@@ -395,7 +397,7 @@ module tb_das_reset_x;
     // held across the release
     @(negedge clk);
     rst_n = 1'b0;
-    #1ps;
+    #SettleTime;
     check_controls("second reset asserted", 1'b0);
     @(negedge clk);
     apb_setup(1'b1, MaskLoAddr, MaskWriteData, MaskWriteStrobes);
@@ -420,7 +422,7 @@ module tb_das_reset_x;
     penable = 1'b1;
     #ResetSkew;
     rst_n = 1'b0;
-    #1ps;
+    #SettleTime;
     check_controls("third reset asserted in an access phase", 1'b0);
     repeat (ResetCycles) begin
       @(negedge clk);
