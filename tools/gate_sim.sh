@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# words: the block (cfi or ecf), then optionally its netlist, else one is synthesized as make synth does
+# words: the block (cfi, ecf or das), then optionally its netlist, else one is synthesized as make synth does
 set -uo pipefail
 
 cd "$(dirname "$0")/.."
@@ -17,6 +17,12 @@ case $block in
     out=${GATE_OUT:-build/netcheck/gate_ecf}
     top=cfi_ecf_top
     synth=(gatesyn tools/synth_ecf.tcl "$out/synth" "$threads")
+    check_timing=0
+    ;;
+  das)
+    out=${GATE_OUT:-build/netcheck/gate_das}
+    top=cfi_das_top
+    synth=(bash tools/synth_das.sh "$out/synth" "$threads")
     check_timing=0
     ;;
   *)
@@ -37,6 +43,11 @@ if [ -z "$netlist" ]; then
     exit 1
   fi
   echo "synthesis: $((SECONDS - start))s, $(cat "$out/synth/area.rpt")"
+  # make synth-das judges both slacks; here they are only shown
+  if [ "$block" = das ]; then
+    echo "worst setup slack $(awk '$1 == "worst" {print $3; exit}' "$out/synth/timing.rpt") ps," \
+      "by the estimate of layout $(awk '$1 == "estimate" {print $3}' "$out/synth/estimate_slack.rpt") ps"
+  fi
   # a missed clock fails the run, and the netlist is still simulated
   if [ "$check_timing" = 1 ] && ! bash tools/synth_check.sh "$out/synth"; then
     timing_status=1
@@ -58,9 +69,13 @@ cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
     echo "rtl/cfi_pkg.sv"
     echo "$out/cfi_top_netlist.v"
     echo "dv/gate/cfi_top_shell.sv"
-  else
+  elif [ "$block" = ecf ]; then
     # the block has no parameters, so the testbench takes the netlist as it is
     echo "rtl/cfi_ecf_pkg.sv"
+    echo "$netlist"
+  else
+    # no parameters here either
+    echo "rtl/cfi_das_pkg.sv"
     echo "$netlist"
   fi
 } >"$out/gate.f"
@@ -94,8 +109,11 @@ status=$timing_status
 if [ "$block" = cfi ]; then
   run reset_x dv/gate/tb_reset_x.sv --top tb_reset_x --seed 1 || status=1
   run_listed dv/tests.list top_smoke || status=1
-else
+elif [ "$block" = ecf ]; then
   run ecf_reset_x dv/ecf/gate/tb_ecf_reset_x.sv --top tb_ecf_reset_x --seed 1 || status=1
   run_listed dv/ecf/tests.list "${GATE_ECF_TEST:-ecf_smoke}" || status=1
+else
+  run das_reset_x dv/das/gate/tb_das_reset_x.sv --top tb_das_reset_x --seed 1 || status=1
+  run_listed dv/das/tests.list "${GATE_DAS_TEST:-das_smoke}" || status=1
 fi
 exit $status
