@@ -38,6 +38,13 @@ endif
 ifeq ($(DESIGN_NAME),cfi_postproc)
   export CORE_ASPECT_RATIO = 2
 endif
+# The beamformer control drives both geometry pages out on 12,428 ports, twice what the pin tracks of one
+# layer pair give around its core at the default size, so the pins take two pairs and the core grows.
+ifeq ($(DESIGN_NAME),cfi_das_ctrl)
+  export CORE_UTILIZATION = 20
+  export IO_PLACER_H = M4 M6
+  export IO_PLACER_V = M5 M7
+endif
 
 # timing repair, with hold repaired once more after detailed routing
 export HOLD_SLACK_MARGIN = 10
