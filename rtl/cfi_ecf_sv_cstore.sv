@@ -53,17 +53,8 @@ module cfi_ecf_sv_cstore
     end
   end
 
-  logic read_q;
   logic right_q;
   logic [ShiftAmtW-1:0] amount_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_q <= 1'b0;
-    end else begin
-      read_q <= read_i;
-    end
-  end
 
   always_ff @(posedge clk_i) begin
     right_q  <= exp_i > 0;
@@ -88,25 +79,21 @@ module cfi_ecf_sv_cstore
       end
     end
 
-    // select
+    // Select, and zero outside a read. Zero normalizes to zero, so the lane can or its operands together.
     always_ff @(posedge clk_i) begin
-      if (read_i) begin
-        if (FramesW'(t) < frames_i) begin
-          sel_re_q <= pick_re[read_col_i];
-          sel_im_q <= pick_im[read_col_i];
-        end else begin
-          sel_re_q <= '0;
-          sel_im_q <= '0;
-        end
+      if (read_i && (FramesW'(t) < frames_i)) begin
+        sel_re_q <= pick_re[read_col_i];
+        sel_im_q <= pick_im[read_col_i];
+      end else begin
+        sel_re_q <= '0;
+        sel_im_q <= '0;
       end
     end
 
     // normalize
     always_ff @(posedge clk_i) begin
-      if (read_q) begin
-        cn_q.re <= normalize(sel_re_q, right_q, amount_q);
-        cn_q.im <= normalize(sel_im_q, right_q, amount_q);
-      end
+      cn_q.re <= normalize(sel_re_q, right_q, amount_q);
+      cn_q.im <= normalize(sel_im_q, right_q, amount_q);
     end
 
     assign cn_o[t] = cn_q;

@@ -29,11 +29,12 @@ module cfi_ecf_sv_lane
     output cfi_ecf_sv_wide_t  [VectorsMax-1:0] w_row_o
 );
 
-  localparam int unsigned RoundW = ShiftW;
+  localparam int unsigned Rows = OpBW + 1;
 
+  // a real product as a sum word and a carry word, modulo 2^ProdW
   typedef struct packed {
-    logic signed [PartHiW-1:0] hi;
-    logic signed [PartLoW-1:0] lo;
+    logic [ProdW-1:0] carry;
+    logic [ProdW-1:0] sum;
   } part_t;
 
   // lane registers
@@ -69,35 +70,59 @@ module cfi_ecf_sv_lane
     return b;
   endfunction
 
-  function automatic part_t partial(logic signed [OpAW-1:0] a, logic signed [OpBW-1:0] b);
-    part_t p;
-    p.lo = a * $signed({1'b0, b[BLoW-1:0]});
-    p.hi = a * $signed(b[OpBW-1:BLoW]);
-    return p;
-  endfunction
-
-  function automatic logic signed [RealProdW-1:0] join_parts(part_t p);
-    return (RealProdW'(p.hi) <<< BLoW) + RealProdW'(p.lo);
-  endfunction
-
-  function automatic logic signed [RoundW-1:0] saturate(logic signed [RoundW-1:0] x,
-                                                        cfi_ecf_sv_sat_e sat);
-    int unsigned width;
-    logic signed [RoundW-1:0] high;
-    logic signed [RoundW-1:0] low;
-    case (sat)
-      SatVec:  width = VecW;
-      SatWork: width = WorkW;
-      default: width = ProdHW;
-    endcase
-    high = (RoundW'(1) <<< (width - 1)) - RoundW'(1);
-    low  = -(RoundW'(1) <<< (width - 1));
-    if (x > high) begin
-      return high;
-    end else if (x < low) begin
-      return low;
+  // Rows of a signed product. Each row of A is taken as unsigned with its sign bit inverted, and the row of
+  // the sign bit of B is inverted as well, so no row is sign extended. The constant word restores the sum.
+  function automatic logic [ProdW-1:0] row_bias();
+    logic [ProdW-1:0] bias;
+    bias = '0;
+    for (int i = 0; i < OpBW - 1; i++) begin
+      bias = bias - (ProdW'(1) << (OpAW - 1 + i));
     end
-    return x;
+    bias = bias + ((ProdW'(1) - (ProdW'(1) << (OpAW - 1))) << (OpBW - 1));
+    return bias;
+  endfunction
+
+  localparam logic [ProdW-1:0] RowBias = row_bias();
+
+  function automatic logic [Rows-1:0][ProdW-1:0] product_rows(logic signed [OpAW-1:0] a,
+                                                              logic signed [OpBW-1:0] b);
+    logic [Rows-1:0][ProdW-1:0] rows;
+    logic [OpAW-1:0] row;
+    for (int i = 0; i < OpBW; i++) begin
+      row = a & {OpAW{b[i]}};
+      row[OpAW-1] = !row[OpAW-1];
+      if (i == OpBW - 1) begin
+        row = ~row;
+      end
+      rows[i] = ProdW'(row) << i;
+    end
+    rows[OpBW] = RowBias;
+    return rows;
+  endfunction
+
+  function automatic logic signed [ProdW-1:0] join_parts(part_t p);
+    return $signed(p.sum + p.carry);
+  endfunction
+
+  // The rounded value (y + 1) >>> 1 of width w overflows exactly when y >= 2^w - 1 and underflows when
+  // y < -2^w - 1, so both are decided on y beside the rounding add. The largest y wraps in that add and
+  // takes the low bound.
+  localparam logic signed [ShiftW-1:0] ShiftTop = {1'b0, {(ShiftW - 1) {1'b1}}};
+
+  function automatic logic over_bound(logic signed [ShiftW-1:0] y, int unsigned width);
+    return (y >= (ShiftW'(1) <<< width) - ShiftW'(1)) && (y != ShiftTop);
+  endfunction
+
+  function automatic logic under_bound(logic signed [ShiftW-1:0] y, int unsigned width);
+    return (y < -(ShiftW'(1) <<< width) - ShiftW'(1)) || (y == ShiftTop);
+  endfunction
+
+  function automatic logic signed [ProdHW-1:0] high_bound(int unsigned width);
+    return (ProdHW'(1) <<< (width - 1)) - ProdHW'(1);
+  endfunction
+
+  function automatic logic signed [ProdHW-1:0] low_bound(int unsigned width);
+    return -(ProdHW'(1) <<< (width - 1));
   endfunction
 
   // operand select
@@ -112,6 +137,9 @@ module cfi_ecf_sv_lane
     a_d = work_a;
     b_d = bcast_b_i;
     unique case (op1_i.kind)
+      OpProd: begin
+        a_d = '0;
+      end
       OpSub: begin
         a_d = vec_to_a(v_q[op1_i.index]);
         b_d = coef_i;
@@ -150,7 +178,6 @@ module cfi_ecf_sv_lane
   localparam int unsigned Im = 1;
 
   logic part_load_q;
-  (* keep *) logic [1:0] cn_use_q;
   logic prod_load_q;
   (* keep *) logic [1:0] conj_a_q;
   (* keep *) logic [1:0] conj_b_q;
@@ -163,38 +190,72 @@ module cfi_ecf_sv_lane
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       part_load_q <= 1'b0;
-      cn_use_q <= '0;
       prod_load_q <= 1'b0;
       conj_a_q <= '0;
       conj_b_q <= '0;
     end else begin
       part_load_q <= op1_i.kind != OpNone;
-      cn_use_q <= {2{op1_i.kind == OpProd}};
       prod_load_q <= op2_i.kind != OpNone;
       conj_a_q <= {2{((op2_i.kind == OpProd) && lower) || (op2_i.kind == OpHDot)}};
       conj_b_q <= {2{(op2_i.kind == OpDot) || (op2_i.kind == OpNorm)}};
     end
   end
 
-  // partial products
+  // The correlation store sends zero outside a product of Cn, and the A register holds zero in one, so an or
+  // takes the place of a select in front of the products.
   cfi_ecf_sv_opa_t a_use;
 
-  always_comb begin
-    a_use = a_q;
-    if (cn_use_q[Re]) begin
-      a_use.re = OpAW'(cn_i.re);
-    end
-    if (cn_use_q[Im]) begin
-      a_use.im = OpAW'(cn_i.im);
-    end
-  end
+  assign a_use.re = a_q.re | OpAW'(cn_i.re);
+  assign a_use.im = a_q.im | OpAW'(cn_i.im);
+
+  // the four real products, each reduced to two words in full adders
+  part_t rr_d;
+  part_t ii_d;
+  part_t ri_d;
+  part_t ir_d;
+
+  cfi_ecf_flt_csa #(
+      .Width (ProdW),
+      .Inputs(Rows)
+  ) u_csa_rr (
+      .word_i (product_rows(a_use.re, b_q.re)),
+      .sum_o  (rr_d.sum),
+      .carry_o(rr_d.carry)
+  );
+
+  cfi_ecf_flt_csa #(
+      .Width (ProdW),
+      .Inputs(Rows)
+  ) u_csa_ii (
+      .word_i (product_rows(a_use.im, b_q.im)),
+      .sum_o  (ii_d.sum),
+      .carry_o(ii_d.carry)
+  );
+
+  cfi_ecf_flt_csa #(
+      .Width (ProdW),
+      .Inputs(Rows)
+  ) u_csa_ri (
+      .word_i (product_rows(a_use.re, b_q.im)),
+      .sum_o  (ri_d.sum),
+      .carry_o(ri_d.carry)
+  );
+
+  cfi_ecf_flt_csa #(
+      .Width (ProdW),
+      .Inputs(Rows)
+  ) u_csa_ir (
+      .word_i (product_rows(a_use.im, b_q.re)),
+      .sum_o  (ir_d.sum),
+      .carry_o(ir_d.carry)
+  );
 
   always_ff @(posedge clk_i) begin
     if (part_load_q) begin
-      rr_q <= partial(a_use.re, b_q.re);
-      ii_q <= partial(a_use.im, b_q.im);
-      ri_q <= partial(a_use.re, b_q.im);
-      ir_q <= partial(a_use.im, b_q.re);
+      rr_q <= rr_d;
+      ii_q <= ii_d;
+      ri_q <= ri_d;
+      ir_q <= ir_d;
     end
   end
 
@@ -202,19 +263,20 @@ module cfi_ecf_sv_lane
   logic signed [ProdW-1:0] re_d;
   logic signed [ProdW-1:0] im_d;
 
-  // the parts and the two real products meet in one carry-save sum of four terms
+  // The words of the two real products meet in one carry-save sum of four terms. The sum wraps modulo
+  // 2^ProdW like the words, and the complex product fits in ProdW bits, so it is exact.
   always_comb begin
     if (conj_a_q[Re] || conj_b_q[Re]) begin
-      re_d = ProdW'(join_parts(rr_q)) + ProdW'(join_parts(ii_q));
+      re_d = join_parts(rr_q) + join_parts(ii_q);
     end else begin
-      re_d = ProdW'(join_parts(rr_q)) - ProdW'(join_parts(ii_q));
+      re_d = join_parts(rr_q) - join_parts(ii_q);
     end
     if (conj_b_q[Im]) begin
-      im_d = ProdW'(join_parts(ir_q)) - ProdW'(join_parts(ri_q));
+      im_d = join_parts(ir_q) - join_parts(ri_q);
     end else if (conj_a_q[Im]) begin
-      im_d = ProdW'(join_parts(ri_q)) - ProdW'(join_parts(ir_q));
+      im_d = join_parts(ri_q) - join_parts(ir_q);
     end else begin
-      im_d = ProdW'(join_parts(ri_q)) + ProdW'(join_parts(ir_q));
+      im_d = join_parts(ri_q) + join_parts(ir_q);
     end
   end
 
@@ -288,8 +350,12 @@ module cfi_ecf_sv_lane
   end
 
   cfi_ecf_sv_sat_e sat;
-  logic signed [RoundW-1:0] rnd_re;
-  logic signed [RoundW-1:0] rnd_im;
+  logic signed [ProdHW-1:0] high;
+  logic signed [ProdHW-1:0] low;
+  logic [1:0] over;
+  logic [1:0] under;
+  logic signed [ProdHW-1:0] rnd_re;
+  logic signed [ProdHW-1:0] rnd_im;
   logic signed [ProdHW-1:0] res_re;
   logic signed [ProdHW-1:0] res_im;
   logic post_write;
@@ -302,10 +368,34 @@ module cfi_ecf_sv_lane
     endcase
   end
 
-  assign rnd_re = (y_re_q + RoundW'(1)) >>> 1;
-  assign rnd_im = (y_im_q + RoundW'(1)) >>> 1;
-  assign res_re = zero_i ? '0 : ProdHW'(saturate(rnd_re, sat));
-  assign res_im = zero_i ? '0 : ProdHW'(saturate(rnd_im, sat));
+  always_comb begin
+    unique case (sat)
+      SatVec: begin
+        high  = high_bound(VecW);
+        low   = low_bound(VecW);
+        over  = {over_bound(y_im_q, VecW), over_bound(y_re_q, VecW)};
+        under = {under_bound(y_im_q, VecW), under_bound(y_re_q, VecW)};
+      end
+      SatWork: begin
+        high  = high_bound(WorkW);
+        low   = low_bound(WorkW);
+        over  = {over_bound(y_im_q, WorkW), over_bound(y_re_q, WorkW)};
+        under = {under_bound(y_im_q, WorkW), under_bound(y_re_q, WorkW)};
+      end
+      default: begin
+        high  = high_bound(ProdHW);
+        low   = low_bound(ProdHW);
+        over  = {over_bound(y_im_q, ProdHW), over_bound(y_re_q, ProdHW)};
+        under = {under_bound(y_im_q, ProdHW), under_bound(y_re_q, ProdHW)};
+      end
+    endcase
+  end
+
+  // rounding of the bits that a result inside the bounds keeps
+  assign rnd_re = ProdHW'((y_re_q[ProdHW:0] + (ProdHW + 1)'(1)) >> 1);
+  assign rnd_im = ProdHW'((y_im_q[ProdHW:0] + (ProdHW + 1)'(1)) >> 1);
+  assign res_re = zero_i ? '0 : over[Re] ? high : under[Re] ? low : rnd_re;
+  assign res_im = zero_i ? '0 : over[Im] ? high : under[Im] ? low : rnd_im;
   assign post_write = op7_i.last && ((op7_i.kind == OpProd) || (op7_i.kind == OpSub) ||
                                       (op7_i.kind == OpScale) || (op7_i.kind == OpRot));
 
@@ -352,8 +442,10 @@ module cfi_ecf_sv_lane
   assign w_row_o   = w_q;
 
   `CFI_ASSERT(LaneSelectCopies,
-              (cn_use_q[Re] == cn_use_q[Im]) && (conj_a_q[Re] == conj_a_q[Im]) && (conj_b_q[Re] == conj_b_q[Im])
-              && (subtract_q[Re] == subtract_q[Im]) && (acc_first_q[Re] == acc_first_q[Im]))
+              (conj_a_q[Re] == conj_a_q[Im]) && (conj_b_q[Re] == conj_b_q[Im]) &&
+              (subtract_q[Re] == subtract_q[Im]) && (acc_first_q[Re] == acc_first_q[Im]))
+  `CFI_ASSERT(LaneOperandZero,
+              part_load_q |-> (op2_i.kind == OpProd) ? (a_q == '0) : (cn_i == '0))
   `CFI_ASSERT(LaneWorkWriteAlone, work_load_i |-> !(post_write && (op7_i.kind == OpSub)))
   `CFI_ASSERT(LaneVectorWriteAlone,
               (v_clear_i || row_write_i) |-> !(post_write && (op7_i.kind == OpScale)))

@@ -23,15 +23,10 @@ package cfi_ecf_sv_pkg;
   localparam int unsigned BlockExpMin = 29;
   localparam int unsigned ReportExpMin = 23;
 
-  // multiplier operands, the B operand is cut into two parts for the partial products
+  // multiplier operands
   localparam int unsigned OpAW = 31;
   localparam int unsigned OpBW = 33;
-  localparam int unsigned BLoW = 22;
-  localparam int unsigned BHiW = OpBW - BLoW;
-  localparam int unsigned PartLoW = OpAW + BLoW + 1;
-  localparam int unsigned PartHiW = OpAW + BHiW;
-  localparam int unsigned RealProdW = OpAW + OpBW;
-  localparam int unsigned ProdW = RealProdW + 1;
+  localparam int unsigned ProdW = OpAW + OpBW + 1;
   localparam int unsigned AccW = 64;
   localparam int unsigned ShiftW = AccW + 2;
   localparam int unsigned ShiftAmtW = 6;
