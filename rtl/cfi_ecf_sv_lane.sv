@@ -100,8 +100,9 @@ module cfi_ecf_sv_lane
     return rows;
   endfunction
 
-  function automatic logic signed [ProdW-1:0] join_parts(part_t p);
-    return $signed(p.sum + p.carry);
+  // both words of a real product, negated as ~w + 1 each
+  function automatic logic signed [ProdW-1:0] join_parts(part_t p, logic negate);
+    return $signed((p.sum ^ {ProdW{negate}}) + (p.carry ^ {ProdW{negate}}) + ProdW'({negate, 1'b0}));
   endfunction
 
   // The rounded value (y + 1) >>> 1 of width w overflows exactly when y >= 2^w - 1 and underflows when
@@ -181,6 +182,7 @@ module cfi_ecf_sv_lane
   logic prod_load_q;
   (* keep *) logic [1:0] conj_a_q;
   (* keep *) logic [1:0] conj_b_q;
+  (* keep *) logic [1:0] negate_q;
   logic lower;
 
   // lanes below the diagonal read the conjugate of the stored entry, and the lane index is a port so that
@@ -193,11 +195,13 @@ module cfi_ecf_sv_lane
       prod_load_q <= 1'b0;
       conj_a_q <= '0;
       conj_b_q <= '0;
+      negate_q <= '0;
     end else begin
       part_load_q <= op1_i.kind != OpNone;
       prod_load_q <= op2_i.kind != OpNone;
       conj_a_q <= {2{((op2_i.kind == OpProd) && lower) || (op2_i.kind == OpHDot)}};
       conj_b_q <= {2{(op2_i.kind == OpDot) || (op2_i.kind == OpNorm)}};
+      negate_q <= {2{op2_i.kind == OpSub}};
     end
   end
 
@@ -259,26 +263,17 @@ module cfi_ecf_sv_lane
     end
   end
 
-  // complex product, with a conjugated A or B operand
+  // Complex product, with a conjugated A or B operand. A subtraction takes the negated product, which the
+  // lane sum tree never reads, so that the accumulator only adds.
   logic signed [ProdW-1:0] re_d;
   logic signed [ProdW-1:0] im_d;
 
   // The words of the two real products meet in one carry-save sum of four terms. The sum wraps modulo
   // 2^ProdW like the words, and the complex product fits in ProdW bits, so it is exact.
-  always_comb begin
-    if (conj_a_q[Re] || conj_b_q[Re]) begin
-      re_d = join_parts(rr_q) + join_parts(ii_q);
-    end else begin
-      re_d = join_parts(rr_q) - join_parts(ii_q);
-    end
-    if (conj_b_q[Im]) begin
-      im_d = join_parts(ir_q) - join_parts(ri_q);
-    end else if (conj_a_q[Im]) begin
-      im_d = join_parts(ri_q) - join_parts(ir_q);
-    end else begin
-      im_d = join_parts(ri_q) + join_parts(ir_q);
-    end
-  end
+  assign re_d = join_parts(rr_q, negate_q[Re]) +
+      join_parts(ii_q, !(conj_a_q[Re] || conj_b_q[Re] || negate_q[Re]));
+  assign im_d = join_parts(ri_q, conj_b_q[Im] || negate_q[Im]) +
+      join_parts(ir_q, conj_a_q[Im] || negate_q[Im]);
 
   always_ff @(posedge clk_i) begin
     if (prod_load_q) begin
@@ -324,8 +319,8 @@ module cfi_ecf_sv_lane
 
   always_ff @(posedge clk_i) begin
     if (accumulate_q) begin
-      acc_q.re <= subtract_q[Re] ? acc_base.re - acc_add.re : acc_base.re + acc_add.re;
-      acc_q.im <= subtract_q[Im] ? acc_base.im - acc_add.im : acc_base.im + acc_add.im;
+      acc_q.re <= acc_base.re + acc_add.re;
+      acc_q.im <= acc_base.im + acc_add.im;
     end
   end
 
@@ -443,7 +438,8 @@ module cfi_ecf_sv_lane
 
   `CFI_ASSERT(LaneSelectCopies,
               (conj_a_q[Re] == conj_a_q[Im]) && (conj_b_q[Re] == conj_b_q[Im]) &&
-              (subtract_q[Re] == subtract_q[Im]) && (acc_first_q[Re] == acc_first_q[Im]))
+              (negate_q[Re] == negate_q[Im]) && (subtract_q[Re] == subtract_q[Im]) &&
+              (acc_first_q[Re] == acc_first_q[Im]))
   `CFI_ASSERT(LaneOperandZero,
               part_load_q |-> (op2_i.kind == OpProd) ? (a_q == '0) : (cn_i == '0))
   `CFI_ASSERT(LaneWorkWriteAlone, work_load_i |-> !(post_write && (op7_i.kind == OpSub)))
