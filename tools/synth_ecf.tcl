@@ -21,10 +21,11 @@ cfi_read_design $top $threads 0 $list {
   set_keep_hierarchy -ports {*}$kept
   set_build_cache build/synth_ecf_cache
 }
-# A fan-out limit has synthesis build the trees of wide nets itself, and the aim of 96 % of the period leaves
-# about 110 ps for the difference between its estimate and the whole-block timing, which reached 106 ps.
+# A fan-out limit has synthesis build the trees of wide nets itself. The netlist timed as written, with longer
+# wires and no repair, ran up to 350 ps behind the estimate on the solver lanes' adders at an aim of 96 % of
+# the period, so the aim is 78 %; at 85 % the correlator and filter met as written and the lanes did not.
 set_max_fanout 24 [current_design]
-set_layout_estimate -figures {aim 0.96}
+set_layout_estimate -figures {aim 0.78}
 set options [list -effort $effort -profile]
 if {[info exists ::env(SYNTH_ECF_BORDERS)]} {
   lappend options -borders $::env(SYNTH_ECF_BORDERS)
