@@ -513,11 +513,11 @@ and a published row is read from one lane.
    * - 1
      - Normalization of Cn, operand selection in the lanes
    * - 2
-     - Eight partial products per lane, the 31-bit A operand times the low 22 bits (unsigned) and the high
-       11 bits (signed) of the 33-bit B operand
+     - Four real products per lane, the 31-bit A operand times the 33-bit B operand, each reduced in full
+       adders to a sum word and a carry word of 65 bits
    * - 3
-     - Complex product, the two parts of both real products summed in one carry-save tree of four terms,
-       with either operand conjugated
+     - Complex product, the words of both real products summed in one carry-save tree of four terms, with
+       either operand conjugated
    * - 4
      - Accumulation, or the first level of the sum over the lanes
    * - 5
@@ -529,9 +529,11 @@ and a published row is read from one lane.
 
 The A operand is Cn, the working value or a vector element, and the B operand is a vector element, the
 coefficient r, the mantissa m, u or an entry of Q, so a subtraction multiplies q_i[t] by the broadcast
-coefficient. The sum over the 32 lanes has five 70-bit adder levels and leaves the tree in stage 9. The sequencer issues the
-operations of the schedule above, one a cycle, with the gaps that the latencies need, and never waits on
-data.
+coefficient. The correlation store's output is zero outside a product of Cn and the lane's A register is zero
+in one, so the lane ors the two into the A operand. The saturation of stage 7 is decided on the shifted value,
+beside the rounding add. The sum over the 32 lanes has five 70-bit adder levels and leaves the tree in stage 9.
+The sequencer issues the operations of the schedule above, one a cycle, with the gaps that the latencies need,
+and never waits on data.
 
 Assertions
 ----------

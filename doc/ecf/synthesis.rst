@@ -129,6 +129,15 @@ slacks lie far above zero and why their sum has more cells than the whole block.
    * - Peak memory
      - 1.7 GB from the cache, 3.2 GB building
 
+The table above was measured before the solver lane was changed and before the aim was lowered from 96 % to
+78 % of the period, and ``make synth-ecf`` was not run again after those changes. The lane now reduces each
+real product in full adders to a sum word and a carry word, ors its A operand with the correlation store's
+output in place of a select, negates the product of a subtraction in stage 3 so that the accumulator only adds,
+and decides saturation beside the rounding add. A run of the same script at 78 % on that RTL gave 1,580,338
+cells (231,930 flops, 333,478 µm²) and met the clock by the estimate with 149 ps to spare, but missed it as
+written by 25 ps at 192 endpoints, all in the lanes' accumulators (``acc_first_q`` to ``acc_q``, a 64-bit add).
+``make synth-ecf`` therefore still fails.
+
 Synthesis keeps each module's build in a cache under ``build/``. The run above took every build from the cache
 of an earlier run of the same RTL and settings, and gave the same netlist.
 
@@ -241,14 +250,16 @@ technology mapping, without a netlist, and the lane holds every kind of logic of
 The solver, at 1,337,837 cells in release 1.0, is laid out as its sub-units: one lane (``cfi_ecf_sv_lane``,
 which takes its lane index as a port, so one layout serves all 32), the sequencer, the tree that sums the
 lanes, the reciprocal square root, the Rayleigh-Ritz unit and the correlation store (``cfi_ecf_sv_cstore``),
-which is laid out whole. Its 238,734 cells took 5 minutes to synthesize and 28 to lay out on three cores, in at
-most 5.5 GB, and a third of its cells after layout are hold buffers, because its multiplexers read the stored
-entries straight from their registers.
+which is laid out whole. Its 235,861 cells took 16 minutes to synthesize and lay out on three cores, and 39 % of
+its cells after layout are hold buffers, because its multiplexers read the stored entries straight from their
+registers.
 
 The figures below were measured on the release 1.1 RTL by the layout script of ``make pnr-ecf`` on three cores
 (``NUM_CORES=3``) and by ``make equiv-ecf``, with ``UNITS=`` naming the units. Every unit was laid out and
 proved again. The units whose RTL is that of release 1.0 (output, ingest, corner turn, correlator lane,
-sequencer, tree and reciprocal square root) gave the same figures as then. Cells after layout include the clock
+sequencer, tree and reciprocal square root) gave the same figures as then. After those runs the solver lane
+and the correlation store were changed: the correlation store was laid out and proved again on the new RTL,
+and the lane's row still gives the figures of the earlier lane, whose layout was not run again. Cells after layout include the clock
 tree, the port buffers and the hold buffers, but no filler, tap or decap cells. Area counts those cells and the
 macros. Slack is in picoseconds. The worst setup slack of every layout is at WC and the worst hold slack at BC.
 Equivalence is the result of ``make equiv-ecf``, the part of ``make netcheck`` that proves the routed netlists
@@ -339,13 +350,13 @@ of this block.
      - equivalent
    * - Solver
      - ``cfi_ecf_sv_cstore``, correlation store, whole
-     - 238,734
-     - 419,979
-     - 48,898
-     - +864
+     - 235,861
+     - 430,509
+     - 50,534
+     - +1,019
      - +10
      - 0
-     - 422,778 of 422,778
+     - 433,308 of 433,308
      - equivalent
    * - Solver
      - ``cfi_ecf_sv_seq``, sequencer
