@@ -517,7 +517,7 @@ and a published row is read from one lane.
        adders to a sum word and a carry word of 65 bits
    * - 3
      - Complex product, the words of both real products summed in one carry-save tree of four terms, with
-       either operand conjugated
+       either operand conjugated, negated for a subtraction, which the lane sum tree does not read
    * - 4
      - Accumulation, or the first level of the sum over the lanes
    * - 5
