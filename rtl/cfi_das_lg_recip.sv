@@ -17,11 +17,12 @@ module cfi_das_lg_recip
 );
 
   localparam int unsigned ProductW = AlphaW + CoordW;
+  localparam int unsigned SplitW = 14;
+  localparam int unsigned PartHighW = AlphaW + 1 + CoordW - SplitW;
+  localparam int unsigned PartLowW = AlphaW + SplitW;
   localparam int unsigned ScaledW = ProductW - AlphaFrac;
   localparam int unsigned NormW = HalfWidthW;
   localparam int unsigned NormTop = NormW - 1;
-  localparam int unsigned SeedProductW = NormW + RecipSeedW;
-  localparam int unsigned SeedExp = 38;
   localparam int unsigned ErrorW = 31;
   localparam int unsigned CorrectionW = RecipSeedW + ErrorW;
   localparam int unsigned RemainderW = 31;
@@ -30,37 +31,46 @@ module cfi_das_lg_recip
   localparam int unsigned NewtonShift = 30;
   localparam logic [HalfWidthW-1:0] HalfWidthMax = '1;
 
-  // stage 1: alpha times range
+  // stage 1: alpha times the high and low parts of the range
+  logic signed [PartHighW-1:0] part_high_q;
+  logic [PartLowW-1:0] part_low_q;
+  logic [HalfWidthW-1:0] half_width_min_q[1:2];
+
+  // stage 2: alpha times range
   logic signed [ProductW-1:0] scaled_range_q;
-  logic [HalfWidthW-1:0] half_width_min_q;
 
-  // stage 2: clamped half-width, carried to the output
-  logic [HalfWidthW-1:0] half_width_q[2:8];
+  // stage 3: clamped half-width, carried to the output
+  logic [HalfWidthW-1:0] half_width_q[3:10];
 
-  // stage 3: normalized half-width
+  // stage 4: normalized half-width
   logic [NormW-1:0] norm_q;
-  logic [RecipShiftW-1:0] shift_q[3:7];
+  logic [RecipShiftW-1:0] shift_q[4:9];
 
-  // stage 4: seed and its product
-  logic [NormW-1:0] norm4_q;
-  logic [RecipSeedW-1:0] seed_q;
-  logic [SeedProductW-1:0] seed_product_q;
-
-  // stage 5: newton correction term
+  // stage 5: seed and its negation
   logic [NormW-1:0] norm5_q;
-  logic [RecipSeedW-1:0] seed5_q;
+  logic [RecipSeedW-1:0] seed_q;
+  logic signed [RecipSeedW:0] seed_negated_q;
+
+  // stage 6: seed error
+  logic [NormW-1:0] norm6_q;
+  logic [RecipSeedW-1:0] seed6_q;
+  logic signed [ErrorW-1:0] seed_error_q;
+
+  // stage 7: newton correction term
+  logic [NormW-1:0] norm7_q;
+  logic [RecipSeedW-1:0] seed7_q;
   logic signed [CorrectionW-1:0] correction_q;
 
-  // stage 6: estimate
-  logic [NormW-1:0] norm6_q;
+  // stage 8: estimate
+  logic [NormW-1:0] norm8_q;
   logic [RecipW-1:0] estimate_q;
 
-  // stage 7: low bits of estimate times half-width
-  logic [NormW-1:0] norm7_q;
-  logic [RecipW-1:0] estimate7_q;
+  // stage 9: low bits of estimate times half-width, and the multiples of the half-width
+  logic [RecipW-1:0] estimate9_q;
   logic [RemainderW-1:0] estimate_product_q;
+  logic [RemainderW-1:0] multiple_q[1:Corrections];
 
-  // stage 8: exact quotient
+  // stage 10: exact quotient
   logic [RecipW-1:0] recip_q;
   logic [RecipShiftW-1:0] recip_shift_q;
 
@@ -69,15 +79,20 @@ module cfi_das_lg_recip
   logic [RecipShiftW-1:0] lead;
   logic [NormW-1:0] norm;
   logic [RecipSeedIdxW-1:0] seed_index;
-  logic signed [ErrorW-1:0] seed_error;
   logic [RecipW-1:0] estimate;
   logic [RemainderW-1:0] remainder;
-  logic [RemainderW-1:0] multiple[Corrections+1];
   logic [2:0] step;
 
+  // alpha times range in two parts, added in the next stage
   always_ff @(posedge clk_i) begin
-    scaled_range_q   <= $signed({1'b0, alpha_i}) * range_i;
-    half_width_min_q <= half_width_min_i;
+    part_high_q <= $signed({1'b0, alpha_i}) * $signed(range_i[CoordW-1:SplitW]);
+    part_low_q <= alpha_i * range_i[SplitW-1:0];
+    half_width_min_q[1] <= half_width_min_i;
+  end
+
+  always_ff @(posedge clk_i) begin
+    scaled_range_q <= (ProductW'(part_high_q) <<< SplitW) + $signed(ProductW'(part_low_q));
+    half_width_min_q[2] <= half_width_min_q[1];
   end
 
   // clamp to [h_min, 2^27 - 1]
@@ -85,16 +100,16 @@ module cfi_das_lg_recip
 
   always_comb begin
     half_width = HalfWidthW'(scaled);
-    if (scaled < ScaledW'($signed({1'b0, half_width_min_q}))) begin
-      half_width = half_width_min_q;
+    if (scaled < ScaledW'($signed({1'b0, half_width_min_q[2]}))) begin
+      half_width = half_width_min_q[2];
     end else if (scaled > ScaledW'($signed({1'b0, HalfWidthMax}))) begin
       half_width = HalfWidthMax;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    half_width_q[2] <= half_width;
-    for (int s = 3; s <= 8; s++) begin
+    half_width_q[3] <= half_width;
+    for (int s = 4; s <= 10; s++) begin
       half_width_q[s] <= half_width_q[s-1];
     end
   end
@@ -103,18 +118,18 @@ module cfi_das_lg_recip
   always_comb begin
     lead = '0;
     for (int b = 0; b < NormW; b++) begin
-      if (half_width_q[2][b]) begin
+      if (half_width_q[3][b]) begin
         lead = RecipShiftW'(b);
       end
     end
   end
 
-  assign norm = half_width_q[2] << (NormTop - 32'(lead));
+  assign norm = half_width_q[3] << (NormTop - 32'(lead));
 
   always_ff @(posedge clk_i) begin
     norm_q <= norm;
-    shift_q[3] <= lead;
-    for (int s = 4; s <= 7; s++) begin
+    shift_q[4] <= lead;
+    for (int s = 5; s <= 9; s++) begin
       shift_q[s] <= shift_q[s-1];
     end
   end
@@ -123,63 +138,64 @@ module cfi_das_lg_recip
   assign seed_index = norm_q[NormTop-1-:RecipSeedIdxW];
 
   always_ff @(posedge clk_i) begin
-    norm4_q <= norm_q;
+    norm5_q <= norm_q;
     seed_q <= RecipSeed[seed_index];
-    seed_product_q <= norm_q * RecipSeed[seed_index];
+    seed_negated_q <= -$signed({1'b0, RecipSeed[seed_index]});
   end
 
-  // newton step, seed times 2^38 minus its product
-  assign seed_error = ErrorW'(((SeedProductW + 1)'(1) << SeedExp) - (SeedProductW + 1)'(seed_product_q));
-
-  always_ff @(posedge clk_i) begin
-    norm5_q <= norm4_q;
-    seed5_q <= seed_q;
-    correction_q <= $signed({1'b0, seed_q}) * seed_error;
-  end
-
-  assign estimate = (RecipW'(seed5_q) << SeedShift) + RecipW'(correction_q >>> NewtonShift);
-
+  // newton step: the error 2^38 - Hn * t wraps to 31 bits, where 2^38 is zero, so it is Hn times -t
   always_ff @(posedge clk_i) begin
     norm6_q <= norm5_q;
+    seed6_q <= seed_q;
+    seed_error_q <= ErrorW'($signed({1'b0, norm5_q}) * seed_negated_q);
+  end
+
+  always_ff @(posedge clk_i) begin
+    norm7_q <= norm6_q;
+    seed7_q <= seed6_q;
+    correction_q <= $signed({1'b0, seed6_q}) * seed_error_q;
+  end
+
+  assign estimate = (RecipW'(seed7_q) << SeedShift) + RecipW'(correction_q >>> NewtonShift);
+
+  always_ff @(posedge clk_i) begin
+    norm8_q <= norm7_q;
     estimate_q <= estimate;
   end
 
-  // 2^46 - estimate * Hn needs only the low bits, because the estimate is low by at most five
+  // 2^46 - estimate * Hn needs only the low bits, because the estimate is low by at most five; the multiples
+  // of Hn are registered beside it, so the compares run in parallel
   always_ff @(posedge clk_i) begin
-    norm7_q <= norm6_q;
-    estimate7_q <= estimate_q;
-    estimate_product_q <= RemainderW'(estimate_q * norm6_q);
+    estimate9_q <= estimate_q;
+    estimate_product_q <= RemainderW'(estimate_q * norm8_q);
+    multiple_q[1] <= RemainderW'(norm8_q);
+    multiple_q[2] <= RemainderW'(norm8_q) << 1;
+    multiple_q[3] <= RemainderW'(norm8_q) + (RemainderW'(norm8_q) << 1);
+    multiple_q[4] <= RemainderW'(norm8_q) << 2;
+    multiple_q[5] <= RemainderW'(norm8_q) + (RemainderW'(norm8_q) << 2);
   end
 
-  assign remainder   = -estimate_product_q;
-
-  // multiples of Hn side by side, so the compares run in parallel
-  assign multiple[0] = '0;
-  assign multiple[1] = RemainderW'(norm7_q);
-  assign multiple[2] = RemainderW'(norm7_q) << 1;
-  assign multiple[3] = RemainderW'(norm7_q) + (RemainderW'(norm7_q) << 1);
-  assign multiple[4] = RemainderW'(norm7_q) << 2;
-  assign multiple[5] = RemainderW'(norm7_q) + (RemainderW'(norm7_q) << 2);
+  assign remainder = -estimate_product_q;
 
   always_comb begin
     step = '0;
     for (int k = 1; k <= Corrections; k++) begin
-      if (remainder >= multiple[k]) begin
+      if (remainder >= multiple_q[k]) begin
         step = 3'(k);
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    recip_q <= estimate7_q + RecipW'(step);
-    recip_shift_q <= shift_q[7];
+    recip_q <= estimate9_q + RecipW'(step);
+    recip_shift_q <= shift_q[9];
   end
 
-  assign half_width_o = half_width_q[8];
+  assign half_width_o = half_width_q[10];
   assign recip_o = recip_q;
   assign recip_shift_o = recip_shift_q;
 
-  `CFI_ASSERT(RecipStages, LgRecipLatency == 8)
+  `CFI_ASSERT(RecipStages, LgRecipLatency == 10)
 
 
 endmodule

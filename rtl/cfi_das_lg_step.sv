@@ -18,19 +18,22 @@ module cfi_das_lg_step
 );
 
   localparam int unsigned Coords = 5;
-  localparam int unsigned ProductW = StepW + DepthIdxW + 1;
+  localparam int unsigned SplitW = StepW / 2;
+  localparam int unsigned PartHighW = StepW - SplitW + DepthIdxW + 1;
+  localparam int unsigned PartLowW = SplitW + DepthIdxW;
   localparam logic signed [AccW-1:0] Half = AccW'(1) <<< (StepShift - 1);
 
-  // stage 1: registered entry and depth
+  // stage 1: registered entry, and the depth once for each product to spare its fan-out
   logic signed [CoordW-1:0] base_q[Coords];
   logic signed [StepW-1:0] step_q[Coords];
   logic [PsiW-1:0] psi_base_q;
   logic [PsiW-1:0] psi_step_q;
-  logic [DepthIdxW-1:0] depth_q;
+  logic [DepthIdxW-1:0] depth_q[Coords+1];
 
-  // stage 2: k times the step
+  // stage 2: k times the high and low halves of the step
   logic signed [CoordW-1:0] base2_q[Coords];
-  logic signed [ProductW-1:0] product_q[Coords];
+  logic signed [PartHighW-1:0] part_high_q[Coords];
+  logic [PartLowW-1:0] part_low_q[Coords];
   logic [PsiW-1:0] psi_base2_q;
   logic [PsiW-1:0] psi_product_q;
 
@@ -53,22 +56,26 @@ module cfi_das_lg_step
     step_q[4] <= line_i.r_step;
     psi_base_q <= line_i.psi0;
     psi_step_q <= line_i.psi_step;
-    depth_q <= depth_i;
+    for (int c = 0; c <= Coords; c++) begin
+      depth_q[c] <= depth_i;
+    end
   end
 
   always_ff @(posedge clk_i) begin
     for (int c = 0; c < Coords; c++) begin
-      base2_q[c]   <= base_q[c];
-      product_q[c] <= step_q[c] * $signed({1'b0, depth_q});
+      base2_q[c] <= base_q[c];
+      part_high_q[c] <= $signed(step_q[c][StepW-1:SplitW]) * $signed({1'b0, depth_q[c]});
+      part_low_q[c] <= step_q[c][SplitW-1:0] * depth_q[c];
     end
     psi_base2_q   <= psi_base_q;
-    psi_product_q <= PsiW'(psi_step_q * depth_q);
+    psi_product_q <= PsiW'(psi_step_q * depth_q[Coords]);
   end
 
   // b * 2^12 + k * d, rounded half up to s11.16 and wrapped to 28 bits
   always_comb begin
     for (int c = 0; c < Coords; c++) begin
-      acc[c] = (AccW'(base2_q[c]) <<< StepShift) + AccW'(product_q[c]) + Half;
+      acc[c] = (AccW'(base2_q[c]) <<< StepShift) + (AccW'(part_high_q[c]) <<< SplitW)
+             + $signed(AccW'(part_low_q[c])) + Half;
     end
   end
 

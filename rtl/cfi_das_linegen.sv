@@ -137,6 +137,8 @@ module cfi_das_linegen
   logic [RecipW-1:0] recip;
   logic [RecipShiftW-1:0] recip_shift;
   logic recip_set;
+  logic [AlphaW-1:0] recip_alpha_q;
+  logic [HalfWidthW-1:0] recip_half_width_min_q;
   point_t point_in;
   point_tag_t exit_tag;
 
@@ -434,15 +436,21 @@ module cfi_das_linegen
       .psi_o  (step_psi)
   );
 
-  // half-width and reciprocal, with the other values delayed alongside
-  assign recip_set = tag_q[LgStepLatency].set;
+  // half-width and reciprocal, with the other values delayed alongside; the firing's alpha and h_min are
+  // chosen a cycle ahead, so the set select stays off the product
+  assign recip_set = tag_q[LgStepLatency-1].set;
+
+  always_ff @(posedge clk_i) begin
+    recip_alpha_q <= desc_q[recip_set].alpha;
+    recip_half_width_min_q <= desc_q[recip_set].half_width_min;
+  end
 
   cfi_das_lg_recip u_recip (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .range_i         (step_r),
-      .alpha_i         (desc_q[recip_set].alpha),
-      .half_width_min_i(desc_q[recip_set].half_width_min),
+      .alpha_i         (recip_alpha_q),
+      .half_width_min_i(recip_half_width_min_q),
       .half_width_o    (half_width),
       .recip_o         (recip),
       .recip_shift_o   (recip_shift)

@@ -348,7 +348,7 @@ package cfi_das_pkg;
 
   // line generator latencies: ram read, stepping, reciprocal
   localparam int unsigned LgStepLatency = 3;
-  localparam int unsigned LgRecipLatency = 8;
+  localparam int unsigned LgRecipLatency = 10;
   localparam int unsigned LgPointLatency = 1 + LgStepLatency + LgRecipLatency;
 
   // line table entry, the twelve fields in table order with the bases at coordinate width
