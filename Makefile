@@ -142,12 +142,12 @@ synth-ecf-units:
 	$(call unit_synth,$(or $(UNITS),$(ECF_UNITS)),build/synth_ecf,$(ECF_F))
 
 # layout of each unit of the three blocks, or of those named by UNITS; pnr-ecf and pnr-das lay out one block's
-# units alone. The correlator is laid out as its widest lane and the solver as its sub-units, which the
+# units alone. The solver is laid out as its sub-units, which the
 # synthesis chapter lists.
 CFI_PNR_UNITS := cfi_ctrl cfi_ingest cfi_corner_turn cfi_wall_filter cfi_autocorr cfi_spatial_avg cfi_estimator \
   cfi_postproc cfi_axi_writer
 ECF_PNR_UNITS := cfi_ecf_output cfi_ecf_ingest cfi_ecf_ctrl cfi_ecf_corner_turn cfi_ecf_block_store \
-  cfi_ecf_corr_lane cfi_ecf_sv_lane cfi_ecf_sv_cstore cfi_ecf_sv_seq cfi_ecf_sv_tree cfi_ecf_rsqrt \
+  cfi_ecf_correlator cfi_ecf_sv_lane cfi_ecf_sv_cstore cfi_ecf_sv_seq cfi_ecf_sv_tree cfi_ecf_rsqrt \
   cfi_ecf_jacobi cfi_ecf_filter
 DAS_PNR_UNITS := cfi_das_output cfi_das_ingest cfi_das_sum cfi_das_linegen cfi_das_lane cfi_das_ctrl
 
