@@ -7,7 +7,7 @@ units=("$@")
 if [ ${#units[@]} -eq 0 ]; then
   units=(cfi_ctrl cfi_ingest cfi_corner_turn cfi_wall_filter cfi_autocorr cfi_spatial_avg cfi_estimator
     cfi_postproc cfi_axi_writer
-    cfi_ecf_output cfi_ecf_ingest cfi_ecf_ctrl cfi_ecf_corner_turn cfi_ecf_block_store cfi_ecf_corr_lane
+    cfi_ecf_output cfi_ecf_ingest cfi_ecf_ctrl cfi_ecf_corner_turn cfi_ecf_block_store cfi_ecf_correlator
     cfi_ecf_sv_lane cfi_ecf_sv_cstore cfi_ecf_sv_seq cfi_ecf_sv_tree cfi_ecf_rsqrt cfi_ecf_jacobi cfi_ecf_filter
     cfi_das_output cfi_das_ingest cfi_das_sum cfi_das_linegen cfi_das_lane cfi_das_ctrl)
 fi
