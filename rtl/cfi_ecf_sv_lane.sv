@@ -284,13 +284,19 @@ module cfi_ecf_sv_lane
 
   assign prod_o = prod_q;
 
-  // accumulate, a subtraction starts from the working column, with the stage 4 decodes registered here and
-  // held once for each part as above
+  // Accumulate, a subtraction starts from the working column. The stage 4 decodes are registered here and
+  // held once for every quarter of each part, because one copy a part drove 64 bit selects and was the
+  // slowest start of a path into the accumulator.
+  localparam int unsigned BaseCopies = 4;
+  localparam int unsigned BaseSliceW = AccW / BaseCopies;
+
   logic accumulate_q;
-  (* keep *) logic [1:0] subtract_q;
-  (* keep *) logic [1:0] acc_first_q;
+  (* keep *) logic [2*BaseCopies-1:0] subtract_q;
+  (* keep *) logic [2*BaseCopies-1:0] acc_first_q;
   cfi_ecf_sv_acc_t acc_base;
   cfi_ecf_sv_acc_t acc_add;
+  logic signed [AccW-1:0] work_re_base;
+  logic signed [AccW-1:0] work_im_base;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -300,18 +306,23 @@ module cfi_ecf_sv_lane
     end else begin
       accumulate_q <= (op3_i.kind == OpProd) || (op3_i.kind == OpSub) || (op3_i.kind == OpScale) ||
           (op3_i.kind == OpRot);
-      subtract_q <= {2{op3_i.kind == OpSub}};
-      acc_first_q <= {2{op3_i.first}};
+      subtract_q <= {2 * BaseCopies{op3_i.kind == OpSub}};
+      acc_first_q <= {2 * BaseCopies{op3_i.first}};
     end
   end
 
+  assign work_re_base = AccW'(work_re_q) <<< CoefShift;
+  assign work_im_base = AccW'(work_im_q) <<< CoefShift;
+
   always_comb begin
     acc_base = acc_q;
-    if (acc_first_q[Re]) begin
-      acc_base.re = subtract_q[Re] ? AccW'(work_re_q) <<< CoefShift : '0;
-    end
-    if (acc_first_q[Im]) begin
-      acc_base.im = subtract_q[Im] ? AccW'(work_im_q) <<< CoefShift : '0;
+    for (int bit_index = 0; bit_index < AccW; bit_index++) begin
+      if (acc_first_q[Re*BaseCopies+bit_index/BaseSliceW]) begin
+        acc_base.re[bit_index] = subtract_q[Re*BaseCopies+bit_index/BaseSliceW] && work_re_base[bit_index];
+      end
+      if (acc_first_q[Im*BaseCopies+bit_index/BaseSliceW]) begin
+        acc_base.im[bit_index] = subtract_q[Im*BaseCopies+bit_index/BaseSliceW] && work_im_base[bit_index];
+      end
     end
     acc_add.re = AccW'(prod_q.re);
     acc_add.im = AccW'(prod_q.im);
@@ -438,8 +449,8 @@ module cfi_ecf_sv_lane
 
   `CFI_ASSERT(LaneSelectCopies,
               (conj_a_q[Re] == conj_a_q[Im]) && (conj_b_q[Re] == conj_b_q[Im]) &&
-              (negate_q[Re] == negate_q[Im]) && (subtract_q[Re] == subtract_q[Im]) &&
-              (acc_first_q[Re] == acc_first_q[Im]))
+              (negate_q[Re] == negate_q[Im]) && ((subtract_q == '0) || (subtract_q == '1)) &&
+              ((acc_first_q == '0) || (acc_first_q == '1)))
   `CFI_ASSERT(LaneOperandZero,
               part_load_q |-> (op2_i.kind == OpProd) ? (a_q == '0) : (cn_i == '0))
   `CFI_ASSERT(LaneWorkWriteAlone, work_load_i |-> !(post_write && (op7_i.kind == OpSub)))
