@@ -30,6 +30,22 @@ module cfi_das_lg_recip
   localparam int unsigned SeedShift = 8;
   localparam int unsigned NewtonShift = 30;
   localparam logic [HalfWidthW-1:0] HalfWidthMax = '1;
+  localparam int unsigned ErrorSplitW = 15;
+  localparam int unsigned CorrectionHighW = RecipSeedW + 1 + ErrorW - ErrorSplitW;
+  localparam int unsigned CorrectionLowW = RecipSeedW + ErrorSplitW;
+  localparam int unsigned EstimateSumW = RecipSeedW + SeedShift + NewtonShift + 2;
+  localparam int unsigned Segments = 2 ** RecipSeedIdxW;
+  localparam int unsigned TailW = NormTop - RecipSeedIdxW;
+  localparam int unsigned HeadTermW = ErrorW - TailW;
+
+  // the error term of the leading one and seed index bits of Hn, a function of the index alone
+  function automatic logic [Segments-1:0][HeadTermW-1:0] head_terms();
+    for (int i = 0; i < Segments; i++) begin
+      head_terms[i] = HeadTermW'(-((Segments + i) * int'(RecipSeed[i])));
+    end
+  endfunction
+
+  localparam logic [Segments-1:0][HeadTermW-1:0] SeedHeadTerm = head_terms();
 
   // stage 1: alpha times the high and low parts of the range
   logic signed [PartHighW-1:0] part_high_q;
@@ -46,20 +62,23 @@ module cfi_das_lg_recip
   logic [NormW-1:0] norm_q;
   logic [RecipShiftW-1:0] shift_q[4:9];
 
-  // stage 5: seed and its negation
+  // stage 5: seed, its negation and the head term of the error
+  logic [TailW-1:0] tail5_q;
   logic [NormW-1:0] norm5_q;
   logic [RecipSeedW-1:0] seed_q;
   logic signed [RecipSeedW:0] seed_negated_q;
+  logic [HeadTermW-1:0] head_term_q;
 
   // stage 6: seed error
   logic [NormW-1:0] norm6_q;
   logic [RecipSeedW-1:0] seed6_q;
   logic signed [ErrorW-1:0] seed_error_q;
 
-  // stage 7: newton correction term
+  // stage 7: newton correction term, seed times the high and low parts of the error
   logic [NormW-1:0] norm7_q;
   logic [RecipSeedW-1:0] seed7_q;
-  logic signed [CorrectionW-1:0] correction_q;
+  logic signed [CorrectionHighW-1:0] correction_high_q;
+  logic [CorrectionLowW-1:0] correction_low_q;
 
   // stage 8: estimate
   logic [NormW-1:0] norm8_q;
@@ -79,6 +98,8 @@ module cfi_das_lg_recip
   logic [RecipShiftW-1:0] lead;
   logic [NormW-1:0] norm;
   logic [RecipSeedIdxW-1:0] seed_index;
+  logic signed [CorrectionW-1:0] correction;
+  logic [EstimateSumW-1:0] estimate_sum;
   logic [RecipW-1:0] estimate;
   logic [RemainderW-1:0] remainder;
   logic [2:0] step;
@@ -139,24 +160,31 @@ module cfi_das_lg_recip
 
   always_ff @(posedge clk_i) begin
     norm5_q <= norm_q;
+    tail5_q <= norm_q[TailW-1:0];
     seed_q <= RecipSeed[seed_index];
     seed_negated_q <= -$signed({1'b0, RecipSeed[seed_index]});
+    head_term_q <= SeedHeadTerm[seed_index];
   end
 
-  // newton step: the error 2^38 - Hn * t wraps to 31 bits, where 2^38 is zero, so it is Hn times -t
+  // newton step: the error 2^38 - Hn * t wraps to 31 bits, where 2^38 is zero, so it is Hn times -t. The
+  // leading one and the index bits of Hn give the head term from the table, and only the tail is multiplied.
   always_ff @(posedge clk_i) begin
     norm6_q <= norm5_q;
     seed6_q <= seed_q;
-    seed_error_q <= ErrorW'($signed({1'b0, norm5_q}) * seed_negated_q);
+    seed_error_q <= (ErrorW'(head_term_q) << TailW) + ErrorW'($signed({1'b0, tail5_q}) * seed_negated_q);
   end
 
   always_ff @(posedge clk_i) begin
     norm7_q <= norm6_q;
     seed7_q <= seed6_q;
-    correction_q <= $signed({1'b0, seed6_q}) * seed_error_q;
+    correction_high_q <= $signed({1'b0, seed6_q}) * $signed(seed_error_q[ErrorW-1:ErrorSplitW]);
+    correction_low_q <= seed6_q * seed_error_q[ErrorSplitW-1:0];
   end
 
-  assign estimate = (RecipW'(seed7_q) << SeedShift) + RecipW'(correction_q >>> NewtonShift);
+  // q = t * 2^8 + ((t * E) >> 30), formed as (t * 2^38 + t * E) >> 30 in one sum
+  assign correction = (CorrectionW'(correction_high_q) <<< ErrorSplitW) + $signed(CorrectionW'(correction_low_q));
+  assign estimate_sum = (EstimateSumW'(seed7_q) << (SeedShift + NewtonShift)) + EstimateSumW'(correction);
+  assign estimate = RecipW'(estimate_sum >> NewtonShift);
 
   always_ff @(posedge clk_i) begin
     norm8_q <= norm7_q;

@@ -30,12 +30,13 @@ module cfi_das_lg_step
   logic [PsiW-1:0] psi_step_q;
   logic [DepthIdxW-1:0] depth_q[Coords+1];
 
-  // stage 2: k times the high and low halves of the step
+  // stage 2: k times the high and low halves of each step
   logic signed [CoordW-1:0] base2_q[Coords];
   logic signed [PartHighW-1:0] part_high_q[Coords];
   logic [PartLowW-1:0] part_low_q[Coords];
   logic [PsiW-1:0] psi_base2_q;
-  logic [PsiW-1:0] psi_product_q;
+  logic [PsiW-SplitW-1:0] psi_high_q;
+  logic [PsiW-1:0] psi_low_q;
 
   // stage 3: rounded values
   logic signed [CoordW-1:0] value_q[Coords];
@@ -68,7 +69,8 @@ module cfi_das_lg_step
       part_low_q[c] <= step_q[c][SplitW-1:0] * depth_q[c];
     end
     psi_base2_q   <= psi_base_q;
-    psi_product_q <= PsiW'(psi_step_q * depth_q[Coords]);
+    psi_high_q    <= (PsiW - SplitW)'(psi_step_q[PsiW-1:SplitW] * depth_q[Coords]);
+    psi_low_q     <= PsiW'(psi_step_q[SplitW-1:0] * depth_q[Coords]);
   end
 
   // b * 2^12 + k * d, rounded half up to s11.16 and wrapped to 28 bits
@@ -83,7 +85,7 @@ module cfi_das_lg_step
     for (int c = 0; c < Coords; c++) begin
       value_q[c] <= CoordW'(acc[c] >>> StepShift);
     end
-    psi_q <= PhaseW'((psi_base2_q + psi_product_q) >> (PsiW - PhaseW));
+    psi_q <= PhaseW'((psi_base2_q + {psi_high_q, SplitW'(0)} + psi_low_q) >> (PsiW - PhaseW));
   end
 
   assign x_o   = value_q[0];

@@ -111,7 +111,7 @@ and one for ψ, in place of five 44-bit accumulators and ψ for each of 32 lines
    * - 1
      - Entry registered, and k once for each product
    * - 2
-     - k times the high 16 bits (signed) and the low 16 bits of d for the five coordinates, and k·ψs
+     - k times the high and the low 16 bits of each step d and of ψs, the high part of d signed
    * - 3
      - The sum of base and both parts, rounded and wrapped to X, Z, T, a and r, and ψ20
 
@@ -138,13 +138,14 @@ and registered, so that the set select does not lie in front of the product.
    * - 4
      - Leading one n, normalized Hn
    * - 5
-     - Seed t from bits [25:18] of Hn, and -t
+     - Seed t from bits [25:18] of Hn, -t, and the head term h = -(2^8 + Hn[25:18])·t mod 2^13
    * - 6
-     - E = 2^38 - Hn·t, 31 bits signed, formed as the low 31 bits of Hn·(-t)
+     - E = 2^38 - Hn·t, 31 bits signed, formed as (h·2^18 + Hn[17:0]·(-t)) mod 2^31
    * - 7
-     - t·E
+     - t times the high 16 bits (signed) and the low 15 bits of E
    * - 8
-     - Newton estimate q = t·2^8 + ((t·E) >> 30)
+     - Newton estimate q = t·2^8 + ((t·E) >> 30), formed as (t·2^38 + t·E) >> 30 with t·E the sum of the two
+       parts
    * - 9
      - Low 31 bits of q·Hn, and Hn, 2Hn, 3Hn, 4Hn and 5Hn
    * - 10
@@ -155,7 +156,9 @@ rtl/gen_das_recip_table.py into ``cfi_das_recip_table_pkg``. One Newton step lea
 5. The remainder is below 6·Hn < 2^30, so only the low 31 bits of q·Hn are needed (2^46 is zero modulo
 2^31), and j is the number of the multiples Hn, 2Hn, 3Hn, 4Hn and 5Hn that the remainder reaches, all compared
 at once. A NumPy model of these steps with the generated table was compared with the exact quotient for every
-Hn in [2^26, 2^27), run by hand: no mismatch, and a largest correction of 5. The check is not part of the
+Hn in [2^26, 2^27), run by hand: no mismatch, and a largest correction of 5. E is the low 31 bits of Hn·(-t),
+because 2^38 is zero modulo 2^31, and its split into the head term and the tail product was compared with
+2^38 - Hn·t for every Hn in the same range, also by hand, with no mismatch. Neither check is part of the
 regression.
 
 Point queue and issue
