@@ -96,7 +96,8 @@ paths between units are timed together with those inside them. Each of the eight
 its own, as are the solver's lane and the Rayleigh-Ritz unit. Synthesis builds each kept module once, for the
 port times that its places in the block leave it, so the 32 lanes, which take their index as a port, are mapped
 once. The block is built for the 2,778 ps clock at high effort, under a fan-out limit of 24 and with synthesis
-aiming at 96 % of the period, on four threads by default (three for the figures below).
+aiming at 78 % of the period, on four threads by default (three for the figures below). The target fails when
+either slack of the table below is negative.
 
 The first whole-block run, on the block flattened, asked synthesis for the fastest netlist rather than for one
 that meets the clock. Under that goal synthesis searches for the shortest period that it can reach, builds the
@@ -104,7 +105,7 @@ design a second time at another goal and effort to compare the two, and in a fla
 lanes where it stands. That run was stopped after 50 minutes in technology mapping and was not repeated. On
 one lane alone the same goal took eight times as long as a build for the clock at the same effort, for twice
 the cells (37,806 against 17,674). The per-unit figures above were built under that goal, which is why their
-slacks lie far above zero and why their sum has more cells than the whole block.
+slacks lie far above zero.
 
 .. list-table:: ``make synth-ecf``, slow corner, 2,778 ps
    :header-rows: 1
@@ -112,57 +113,36 @@ slacks lie far above zero and why their sum has more cells than the whole block.
    * - Result
      - Value
    * - Cells
-     - 1,476,953
+     - 1,592,438
    * - Flops
-     - 228,603
+     - 232,314
    * - Area
-     - 320,750 µm²
+     - 334,467 µm²
    * - Macros
      - 32 fakeram7_2048x39, 16 fakeregfile_64x64
    * - Worst setup slack, estimate with the buffers and wires of layout
-     - -12 ps, inside a solver lane (``cn_use_q`` to ``ir_q``)
+     - +111 ps, inside a solver lane (``conj_b_q`` to ``prod_q``)
    * - Worst setup slack, netlist with ideal clocks and unbuffered nets
-     - -357 ps, inside a solver lane (``cn_use_q`` to ``ii_q``)
+     - +6.9 ps, inside a solver lane (``prod_q[129]``)
    * - Run time
-     - 142 s on three threads with every module's build from the cache, 948 s (704 s of CPU time) for the
-       run that built them
+     - 934 s on three threads, with the builds of the modules that did not change taken from the cache
    * - Peak memory
-     - 1.7 GB from the cache, 3.2 GB building
+     - 2.5 GB
 
-The table above was measured before the solver lane was changed and before the aim was lowered from 96 % to
-78 % of the period, and ``make synth-ecf`` was not run again after those changes. The lane now reduces each
-real product in full adders to a sum word and a carry word, ors its A operand with the correlation store's
-output in place of a select, negates the product of a subtraction in stage 3 so that the accumulator only adds,
-and decides saturation beside the rounding add. A run of the same script at 78 % on that RTL gave 1,580,338
-cells (231,930 flops, 333,478 µm²) and met the clock by the estimate with 149 ps to spare, but missed it as
-written by 25 ps at 192 endpoints, all in the lanes' accumulators (``acc_first_q`` to ``acc_q``, a 64-bit add).
-``make synth-ecf`` therefore still fails.
+Synthesis keeps each module's build in a cache under ``build/``, so a second run on the same RTL, such as the
+one of ``make gate-ecf``, takes its builds from there and gives the same netlist.
 
-Synthesis keeps each module's build in a cache under ``build/``. The run above took every build from the cache
-of an earlier run of the same RTL and settings, and gave the same netlist.
-
-The two slacks differ because synthesis leaves nets of large fan-out to be buffered in layout. Its estimate
-counts those buffers, while the netlist timed as written drives such a net from one small cell, which is where
-the worst paths of the second figure lose most of their time. Release 1.0 missed by 30 ps by the estimate, on
-the sum of a lane's six partial products into its complex product, and by 494 ps as written, at the block
-store's port phase register, which drove the write enables of all sixteen bank macros and both address selects.
-Release 1.1 forms each real product of a lane from two partial products, so that the sum adds four terms, and
-holds the port phase in five registers, one for the block store's control and one for each bank's address
-select and write enable. The block store then has no path that misses as written.
-
-Three runs of the whole block during the work on release 1.1 missed by the estimate, each time somewhere else.
-Without the fan-out limit and the aim they missed by 56 ps in the Rayleigh-Ritz unit's half-angle product and,
-after that product was split into two partial products added in the rounding stage, by 106 ps in its reciprocal
-square root. The Rayleigh-Ritz unit laid out alone meets by +604 ps at WC. With the limit and the aim the miss
-is the one in the table, in a solver lane, whose layout alone meets by +1,105 ps. Timed as written, 36,393
-endpoints miss the clock: 36,195 in the solver, most of them in the 32 lanes (the operand select into the
-partial products and the rounding into the lane registers), 146 in the correlator's lanes and 52 in the filter.
-Nearly all are paths through the operand and carry nets of wide products and sums, whose buffering synthesis
-leaves to layout. Of the 144 registers that drive 300 loads or more, counted behind buffers and inverters, two
-start such paths: the correlation store's shift amount (``amount_q[4]``, 4,311 loads, one endpoint, -4.6 ps)
-and a rotation coefficient of the Rayleigh-Ritz unit (``u_rotate.right_q``, 442 loads, three endpoints, -17
-ps). The others, among them the solver's shift amount and operation registers, the correlation store's read
-enable and the correlator's sample, meet as written, with trees that synthesis builds.
+The two slacks differ because synthesis sizes each path for the estimate, which counts the buffers and the
+repair of layout, while the netlist timed as written drives every net from the cell that synthesis chose. An
+aim of 78 % of the period has synthesis build the paths fast enough that the netlist meets the clock as
+written as well, which at 96 % it did not by 357 ps, in the wide products and sums of the solver lanes, the
+correlator's lanes and the filter. The solver lane is built for it. Its A operand is the or of its A register
+and the correlation store's output, which is zero outside a read, in place of a select. Each real product is
+reduced in full adders to a sum word and a carry word, and the complex product adds the four words. The product
+of a subtraction is negated in the product stage, so the accumulator only adds, and the accumulator's
+first-term and subtract selects are held once for every quarter of each part. The block store holds its port
+phase in five registers, one for its control and one for each bank's address select and write enable, so no
+register drives the sixteen bank macros.
 
 .. list-table:: Worst path into each unit from outside it, ``make synth-ecf``, ideal clocks
    :header-rows: 1
@@ -170,32 +150,32 @@ enable and the correlator's sample, meet as written, with trees that synthesis b
    * - Into
      - From
      - Slack (ps)
-   * - ``u_output``
-     - ``u_filter`` (output beat)
-     - +573
-   * - ``u_ingest``
-     - ``s_axis_tvalid_i``
-     - +1,109
    * - ``u_ctrl``
      - ``psel_i``
-     - +1,250
-   * - ``u_correlator``
-     - ``u_solver`` (correlation store free)
-     - +1,609
-   * - ``u_solver``
-     - ``psel_i``, through the control's start-basis grant
-     - +1,693
+     - +362
+   * - ``u_output``
+     - ``u_filter`` (output beat)
+     - +756
+   * - ``u_ingest``
+     - ``s_axis_tvalid_i``
+     - +893
    * - ``u_filter``
      - ``u_output`` (skid buffer ready)
-     - +1,702
+     - +1,580
+   * - ``u_correlator``
+     - ``u_solver`` (correlation store free)
+     - +1,653
+   * - ``u_solver``
+     - ``psel_i``, through the control's start-basis grant
+     - +1,660
    * - ``u_block_store``
      - ``u_solver`` (basis page)
-     - +1,899
+     - +1,898
    * - ``u_corner_turn``
-     - ``u_correlator`` (input buffer ready)
-     - +2,124
+     - ``u_ingest`` (block accepted)
+     - +2,025
 
-Every path between units meets the clock with at least 573 ps to spare, also with unbuffered nets.
+Every path between units meets the clock with at least 362 ps to spare, also with unbuffered nets.
 
 Gate level
 ----------
@@ -217,13 +197,13 @@ K = 4, I = 4 and k = 2, checked by the testbench's scoreboard against the model.
      - Time
    * - Reset from X
      - Pass
-     - 6 s
+     - 20 s
    * - ``ecf_smoke`` (9,071 cycles)
      - Pass, 3,072 samples out, all equal to the model
-     - 74 s
+     - 219 s
 
-The times include compiling the netlist. Synthesis in ``make gate-ecf`` took 139 s, with every module's build
-taken from the cache of ``make synth-ecf``, and gave the same netlist.
+The checks ran on the netlist of the ``make synth-ecf`` run above, given to the script as its second word, on a
+machine busy with layouts. The times include compiling the netlist.
 
 Limits
 ------
@@ -243,10 +223,10 @@ wide as tall, so that their sixteen bank macros fit in one row. Every other sett
 A sub-unit is laid out with its parameters at their defaults.
 
 The units under 40,000 cells are laid out whole. The filter, at 129,803 cells, and the Rayleigh-Ritz unit, at
-293,028 cells with its angle and rotation engines and the rank rule, are laid out whole as well. The correlator
-is laid out as one lane, ``cfi_ecf_corr_lane`` at row 0, which is the widest, with 32 accumulated columns where
-the lane of row r has 32 - r. A synthesis of the whole correlator for layout was stopped after 27 minutes in
-technology mapping, without a netlist, and the lane holds every kind of logic of the correlator's accumulators.
+293,028 cells with its angle and rotation engines and the rank rule, are laid out whole as well, and so is the
+correlator. The layout script builds the correlator for the clock of the constraints, under a fan-out limit of
+24 and an aim of 96 % of the period, and every other unit for the fastest netlist, because under that goal the
+correlator was still in technology mapping after 27 minutes.
 The solver, at 1,337,837 cells in release 1.0, is laid out as its sub-units: one lane (``cfi_ecf_sv_lane``,
 which takes its lane index as a port, so one layout serves all 32), the sequencer, the tree that sums the
 lanes, the reciprocal square root, the Rayleigh-Ritz unit and the correlation store (``cfi_ecf_sv_cstore``),
@@ -256,11 +236,11 @@ registers.
 
 The figures below were measured on the release 1.1 RTL by the layout script of ``make pnr-ecf`` on three cores
 (``NUM_CORES=3``) and by ``make equiv-ecf``, with ``UNITS=`` naming the units. Every unit was laid out and
-proved again. The units whose RTL is that of release 1.0 (output, ingest, corner turn, correlator lane,
-sequencer, tree and reciprocal square root) gave the same figures as then. After those runs the solver lane
-and the correlation store were changed: the correlation store was laid out and proved again on the new RTL,
-and the lane's row still gives the figures of the earlier lane, whose layout was not run again. Cells after layout include the clock
-tree, the port buffers and the hold buffers, but no filler, tap or decap cells. Area counts those cells and the
+proved again. The units whose RTL is that of release 1.0 (output, ingest, corner turn, sequencer, tree and
+reciprocal square root) gave the same figures as then. The whole correlator was laid out later, on the same
+RTL, in place of its lane of row 0. The solver lane and the correlation store were then changed for the
+whole-block timing, and both were laid out and proved again on the new RTL. Cells after layout include the
+clock tree, the port buffers and the hold buffers, but no filler, tap or decap cells. Area counts those cells and the
 macros. Slack is in picoseconds. The worst setup slack of every layout is at WC and the worst hold slack at BC.
 Equivalence is the result of ``make equiv-ecf``, the part of ``make netcheck`` that proves the routed netlists
 of this block.
@@ -329,24 +309,24 @@ of this block.
      - 12,052 of 12,052
      - equivalent
    * - Correlator
-     - ``cfi_ecf_corr_lane``, lane of row 0
-     - 15,038
-     - 20,000
-     - 2,706
-     - +1,488
+     - ``cfi_ecf_correlator``, whole
+     - 247,074
+     - 398,973
+     - 52,517
+     - +197
      - +8
      - 0
-     - 20,222 of 20,222
+     - 418,892 of 418,892
      - equivalent
    * - Solver
      - ``cfi_ecf_sv_lane``, one lane
-     - 25,766
-     - 35,773
-     - 4,156
-     - +1,105
-     - +9
+     - 31,107
+     - 42,397
+     - 4,889
+     - +1,302
+     - +8
      - 0
-     - 37,407 of 37,407
+     - 44,795 of 44,795
      - equivalent
    * - Solver
      - ``cfi_ecf_sv_cstore``, correlation store, whole
@@ -421,15 +401,16 @@ Layout and equivalence of a sub-unit say nothing of the logic around it. The fol
 synthesis of its unit alone (``make synth-ecf-units``), with the synthesis tool's wire estimate and no
 placement, and no routed netlist of it is proved equal to the RTL:
 
-- The correlator's own logic: the input and forward buffers, the position counters, the operand, product and
-  term pipeline, the sample power and trace sums, the handover registers, and the wiring that broadcasts each
-  sample to the 32 lanes and gathers their columns for the handover. The lanes of rows 1 to 31 are narrower
-  copies of the lane of row 0, with two more index comparisons, and are not laid out themselves.
 - The solver's own logic: block start, exponent and normalized trace, the warm-valid flag and start rows, the
   operation pipeline and operand broadcast, the column exponents and rounding shifts, the floor on the squared
   norm, the entries of H, the basis rows and the publication of pages. The wiring between the sequencer, the
   correlation store, the 32 lanes, the tree, the reciprocal square root and the Rayleigh-Ritz unit is not laid
-  out, so the fan-out of the broadcast operands to 32 lanes is timed without wires.
+  out, so the fan-out of the broadcast operands to 32 lanes is timed without wires. The solver whole is out of
+  reach of this machine (its sub-units alone are about 2 million cells after layout). A trial layout of its own
+  logic, 24,669 cells, with the lane, the tree, the reciprocal square root, the Rayleigh-Ritz unit and the
+  correlation store as hard blocks, placed but missed setup by 7,352 ps at placement, on the sequencer's
+  selection of one lane's vector row from all 32 lanes into the broadcast operand, which crosses the die in one
+  cycle. It was stopped in clock tree synthesis and is not part of ``make pnr``.
 - The paths between units, in both blocks, are timed only against each unit's port budgets.
 
 Equivalence

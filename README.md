@@ -177,9 +177,9 @@ The specification is in `doc/ecf/`: `interface.rst` (ports, registers, framing, 
 | Latency | within S + T + N + 64 cycles of the block's last input beat | 24,417 cycles at N=32 P=512 K=8 I=8 (bound 24,448), 867 at N=8 P=64 K=2 I=1 (bound 898), 11,281 at N=16 P=512 K=6 I=4 (bound 11,312) | `make test` (`ecf_latency_*`) |
 | Accuracy, same algorithm | 99 % of pixels within 0.5 dB and 2 LSB of phase of the double-precision chain | lowest case 99.61 % (`ecf_n24_k7_fixed_warm`), the 11 other cases 99.72 % to 100 %, over 12 cases of at least 4,096 pixels at N = 8 to 32, K = 2 to 8, fixed and adaptive rank, loaded and warm start | `make test` (`ecf_exact_*`, `ecf_n*`, `ecf_random*`), `make ecf-precision-study` |
 | Accuracy, exact filter | 99 % of pixels within 1 dB of numpy.linalg.eigh at the same rank, I = 4 | 100 % in both cases (N=32 K=8 k=6 with rank-8 clutter, N=8 K=6 k=4 with rank-6 clutter), worst 0.005 dB | `make test` (`ecf_exact_*`) |
-| Clock, synthesis | 360 MHz (2,778 ps) at the ASAP7 slow corner, whole block | 1,476,953 cells, 228,603 flops, 320,750 µm² with 32 fakeram7_2048x39 and 16 fakeregfile_64x64, every path between units met (worst +573 ps). Missed by 12 ps by synthesis's estimate of layout, inside a solver lane, and by 357 ps as written with unbuffered nets, at 36,393 endpoints of wide products and sums, none in the block store (see the known issues) | `make synth-ecf` |
-| Clock, layout | no negative setup or hold slack at the slow and fast corners, every net routed, no DRC violation | every layout meets setup and hold at WC and BC with every net routed and 0 DRC violations, worst setup slack +604 ps and worst hold slack +6.0 ps (both the Rayleigh-Ritz unit). Laid out whole: output, ingest, control, corner turn, block store, filter and the Rayleigh-Ritz unit. In parts: the correlator as its widest lane, the solver as one lane, its correlation store (419,979 cells after layout, +864 ps), sequencer, tree and reciprocal square root. Every unit was laid out again on the release 1.1 RTL. Per-unit figures in the synthesis chapter | `make pnr-ecf` |
-| Netlists | routed netlists equal to the RTL, block netlist passes a top-level test and leaves reset known from X | All 13 routed netlists proved equal to the release 1.1 RTL. The whole block's netlist passes `ecf_smoke` with 3,072 samples equal to the model, and every control output is known after reset from an X start | `make netcheck` (`make equiv-ecf`, `make gate-ecf`) |
+| Clock, synthesis | 360 MHz (2,778 ps) at the ASAP7 slow corner, whole block | met as written, with ideal clocks and unbuffered nets, by +6.9 ps, and by synthesis's estimate of layout by +111 ps, both inside a solver lane. 1,592,438 cells, 232,314 flops, 334,467 µm² with 32 fakeram7_2048x39 and 16 fakeregfile_64x64. Every path between units met (worst +362 ps) | `make synth-ecf` |
+| Clock, layout | no negative setup or hold slack at the slow and fast corners, every net routed, no DRC violation | every layout meets setup and hold at WC and BC with every net routed and 0 DRC violations, worst setup slack +197 ps (correlator) and worst hold slack +6.0 ps (Rayleigh-Ritz unit). Laid out whole: output, ingest, control, corner turn, block store, correlator (398,973 cells after layout), filter and the Rayleigh-Ritz unit. In parts: the solver as one lane, its correlation store (430,509 cells after layout), sequencer, tree and reciprocal square root. The correlator, the solver lane and the correlation store were laid out on the current RTL, the other units on the release 1.1 RTL, which is theirs. Per-unit figures in the synthesis chapter | `make pnr-ecf` |
+| Netlists | routed netlists equal to the RTL, block netlist passes a top-level test and leaves reset known from X | All 13 routed netlists proved equal to their RTL. The netlist of `make synth-ecf` passes `ecf_smoke` with 3,072 samples equal to the model, and every control output is known after reset from an X start | `make netcheck` (`make equiv-ecf`, `make gate-ecf`) |
 | Coverage | 90 % of lines and branches | 99.3 % of 2,088 lines and 98.5 % of 819 branches after the listed exclusions (95.9 % and 96.1 % before), every cover point of the test plan hit, 41 of the 42 cover properties of the RTL reached, on the release 1.0 RTL (not run again; release 1.1 removes the unreached one) | `make coverage` |
 | Mutants | every planted fault caught, at most two waived | 28 of 30 killed, 2 waived, every row run on the release 1.1 RTL | `make mutants` |
 | Formal | bank ownership, ordering and the block store's nothing-lost property at small sizes | Corner turn and ingest: bank ownership unbounded (PDR), block and sample order within each block, nothing lost or added, unbounded (k-induction), sample data order also by BMC to 24 cycles. Block store: nothing lost, duplicated or reordered, and nothing released before publication, unbounded (k-induction). Control and ingest: the four counters (saturate, step, clear on write, a clear meeting an event) and the start-page rule with its three races, unbounded (k-induction). On release 1.1 the block store's and the control's proofs were run again and pass, and the corner turn's RTL is unchanged | `make formal` |
@@ -190,9 +190,10 @@ The ID register reads 0xECF00101 (block code 0xECF0, version 1.1). The release c
 1.0 at the full parameter range, its results are bit for bit those of release 1.0, and T(32, 8, 8) is still
 7,968 cycles. Release 1.1 changes the following.
 
-- Each solver lane forms a real product from one 31 x 22 and one 31 x 11 partial product, so that its complex
-  product sums four terms instead of six, and holds its operand, conjugate, subtract and first-term selects
-  once for each part.
+- Each solver lane ors its A operand with the correlation store's output, which is zero outside a read, in
+  place of a select, reduces each real product in full adders to a sum word and a carry word, negates the
+  product of a subtraction in the product stage so that its accumulator only adds, and holds its operand,
+  conjugate, subtract and first-term selects in several copies.
 - The block store holds its port phase in five registers, one for its control and one for each bank's address
   select and write enable, so that no register drives the sixteen bank macros.
 - The Rayleigh-Ritz unit's angle engine takes its half-angle products as two partial products, added in the
@@ -202,37 +203,31 @@ The ID register reads 0xECF00101 (block code 0xECF0, version 1.1). The release c
   unknown may pass an operator.
 - The block store's cover property of a basis published before its block's last sample is stored is removed,
   and the reason that this cannot happen is written in its place.
-- The whole-block synthesis runs under a fan-out limit of 24 and aims at 96 % of the period, and `make
-  synth-ecf` fails on a miss by the estimate of layout as well as on one as written.
-- The solver's correlation store is laid out whole and proved equal to its RTL, and the Rayleigh-Ritz unit is
-  laid out again from the released RTL. Every other unit is laid out and proved again, with new figures for
-  the lane, the block store, the control and the filter, whose RTL changed.
+- The whole-block synthesis runs under a fan-out limit of 24 and aims at 78 % of the period, and `make
+  synth-ecf` fails on a miss by the estimate of layout as well as on one as written. Both are met.
+- The correlator and the solver's correlation store are laid out whole and proved equal to their RTL, and
+  the solver lane and the Rayleigh-Ritz unit are laid out again on their current RTL. Every other unit is
+  laid out and proved again, with new figures for the block store, the control and the filter, whose RTL
+  changed.
 - One planted fault whose line was rewritten left the table, and the one drawn in its place is waived.
 
 Its known issues are listed below. None of them is a missing feature, a data corruption or a hang.
 
 ## Known issues
 
-- The whole-block synthesis misses the clock by 12 ps (0.4 %) by synthesis's estimate of layout, in a solver
-  lane (the operand select into its partial products), so `make synth-ecf` ends with a miss. The lane laid out
-  alone meets setup by +1,105 ps at WC. Of three whole-block runs during the work on release 1.1, the two
-  without the fan-out limit and the aim missed by 56 and 106 ps in the Rayleigh-Ritz unit, which laid out
-  alone meets by +604 ps, and the one with them gives the figure above. After these attempts the miss stands
-  with its best figure.
-- Timed as written, with ideal clocks and unbuffered nets, the netlist misses by 357 ps, at 36,393 endpoints
-  in the solver, the correlator's lanes and the filter. They are paths through the operand and carry nets of
-  wide products and sums, which synthesis leaves to layout to buffer. Two registers of more than a few hundred
-  loads start such paths and were not replicated, because their units' layouts would have had to be made
-  again: the correlation store's shift amount (one endpoint, -4.6 ps) and a rotation coefficient of the
-  Rayleigh-Ritz unit (three endpoints, -17 ps). The block store's port phase, which missed by 494 ps in
-  release 1.0, is replicated and has no such path.
-- The layout is signed off by unit and sub-unit, because the whole block is about 1.5 million cells. The
-  correlator is laid out as its widest lane and the solver as one lane, its correlation store, its sequencer,
-  its tree, the reciprocal square root and the Rayleigh-Ritz unit. The logic around the laid-out sub-units,
-  the wiring between them and the paths between units are timed only by synthesis (the synthesis chapter lists
-  them). Three of the proofs let an unknown of the RTL take any value (the corner turn's six-entry queue, and
-  `unique case` in the sequencer and the rank rule). Every proof starts after one reset cycle with the
-  registers free.
+- The layout is signed off by unit and sub-unit, because the whole block is about 1.6 million cells. The
+  correlator is laid out whole and the solver as one lane, its correlation store, its sequencer, its tree, the
+  reciprocal square root and the Rayleigh-Ritz unit. The solver's own logic (24,669 cells: operand broadcast,
+  exponents, shifts, the entries of H and the basis rows), the wiring between its sub-units and the paths
+  between units are timed only by synthesis. The solver does not fit this machine's memory whole, and a trial
+  layout of its own logic with the sub-units as hard blocks missed setup by 7,352 ps at placement, on the
+  selection of one lane's vector row from all 32 lanes into the broadcast operand, which would need another
+  pipeline stage. Three of the proofs let an unknown of the RTL take any value (the corner turn's six-entry
+  queue, and `unique case` in the sequencer and the rank rule). Every proof starts after one reset cycle with
+  the registers free.
+- The whole-block synthesis meets the clock as written by only 6.9 ps, in a solver lane's product stage. It
+  aims at 78 % of the period to get there, and has 8 % more cells than the netlist built at 96 % before the
+  solver lane was rebuilt for it.
 - The accuracy target is met with a thin margin. The lowest case has 99.61 % of its pixels within bounds, and
   the misses are pixels whose output is mostly noise because the blood was removed with the clutter.
 - The testbench accepts counters and status bits within 8 cycles of their port event. Publication is not seen
