@@ -19,7 +19,7 @@ cfi_read_design $top $threads 0 $list {
 }
 # Synthesis builds the trees of wide nets under the fan-out limit. The aim of 80 % of the period leaves room for
 # the netlist as written, whose unbuffered operand nets of the line generator's products cost up to 300 ps more
-# than the estimate. On an earlier text 0.75 gave the same netlist, and a limit of 8 or an aim of 0.96 missed by
+# than the estimate. On earlier RTL 0.75 gave the same netlist, and a limit of 8 or an aim of 0.96 missed by
 # the estimate.
 set_max_fanout 16 [current_design]
 set_layout_estimate -figures {aim 0.80}
