@@ -156,8 +156,131 @@ the whole block has measured.
 
 Synthesis keeps each module's build in a cache under ``build/``. The run in the table built every module anew.
 
+Layout
+------
+
+``make pnr`` lays out the beamformer with the other two blocks, and ``make pnr-das`` lays it out alone, unit by
+unit, from the flow configuration and constraints that the other blocks use. The block is about 0.9 million
+cells, so it is laid out as its six units, each synthesized alone and then placed, routed and timed by the stock
+OpenROAD flow on ASAP7 at the slow (WC) and fast (BC) corners, both at 2,778 ps. Every data port and the reset
+input have a minimum delay of 20 ps and a maximum delay of 556 ps on the virtual port clock, which follows the
+clock tree. The lane takes its index as a port, so one layout serves all 32 lanes. The control unit has 12,428
+ports, more than the default die has pin positions for, so its core is at 20 % utilization with pins on metals 4
+to 7. Every other setting is that of the other blocks.
+
+Cells after layout include the clock tree, the port buffers and the hold buffers, but no filler, tap or decap
+cells. Area counts those cells and the macros. Slack is in picoseconds, the worst setup slack of each layout is
+at WC and the worst hold slack at BC. Equivalence is the result of ``make equiv-das``. The line generator was
+laid out on the RTL of commit 9a60d83 and every other unit on that of commit e019c88, which are the current RTL
+of each.
+
+.. list-table:: ``make pnr-das`` and ``make equiv-das``, 2,778 ps at both corners
+   :header-rows: 1
+
+   * - Unit
+     - Layout
+     - Cells after synthesis
+     - Cells after layout
+     - Area (µm²)
+     - Setup WC
+     - Hold BC
+     - DRC violations
+     - Routed nets
+     - Equivalence
+   * - Output
+     - ``cfi_das_output``
+     - 988
+     - 2,062
+     - 697
+     - +1,171
+     - +9
+     - 0
+     - 2,175 of 2,175
+     - equivalent
+   * - Ingest
+     - ``cfi_das_ingest``
+     - 7,354
+     - 16,791
+     - 2,065
+     - +1,155
+     - +9
+     - 0
+     - 17,294 of 17,294
+     - equivalent
+   * - Summation
+     - ``cfi_das_sum``
+     - 13,723
+     - 20,668
+     - 2,640
+     - +1,575
+     - +10
+     - 0
+     - 23,473 of 23,473
+     - equivalent
+   * - Line generator
+     - ``cfi_das_linegen``
+     - 38,814
+     - 60,839
+     - 31,263
+     - +749
+     - +10
+     - 0
+     - 63,218 of 63,218
+     - equivalent
+   * - Lane
+     - ``cfi_das_lane``, one of 32
+     - 43,099
+     - 54,323
+     - 20,182
+     - +1,493
+     - +9
+     - 0
+     - 57,748 of 57,748
+     - equivalent
+   * - Control
+     - ``cfi_das_ctrl``
+     - 55,803
+     - 175,455
+     - 18,845
+     - +693
+     - +7
+     - 0
+     - 175,559 of 175,559
+     - equivalent
+
+Every layout has every net routed and no design-rule violation, and meets setup and hold at both corners. Hold
+buffers are 18 % (lane) to 59 % (control unit) of the cells after layout, because the 50 ps clock uncertainty
+applies to hold as well and the ports' minimum delays are 20 ps. The control unit's 102,687 are one or more for
+each of its ports.
+
+Gate level
+----------
+
+``make gate-das``, which ``make gate`` and ``make netcheck`` run beside the other blocks' checks, synthesizes the
+block as ``make synth-das`` does and runs two testbenches on the netlist with the ASAP7 cell models and no
+timing. The reset check starts every cell from X with the reset asserted, and over three resets checks that the
+control outputs are low in reset and known out of it, that ``s_axis_tready_o`` and ``pready_o`` rise on the
+first edge after it, that an ID read and an input beat in the first cycle after reset complete (the beat as a
+stray beat), that every register reads its reset value, and that an APB write held across the release of a
+reset lands with one wait state. The top-level test is ``das_smoke`` from the test list: three firings of 8
+channels by 64 samples into 2 lines of 16 depth samples, checked against the model.
+
+.. list-table:: ``make gate-das`` on the netlist of ``make synth-das``
+   :header-rows: 1
+
+   * - Check
+     - Result
+     - Time
+   * - Reset from X
+     - Pass
+     - 5 s
+   * - ``das_smoke`` (1,201 cycles)
+     - Pass, 96 samples out, all equal to the model
+     - 10 s
+
 What was not run
 ----------------
 
-The unit rows of the first table were not run again on the current RTL. The whole-block netlist has not been
-laid out, so its slacks are those of synthesis's estimate and of the netlist as written.
+The unit rows of the first table were not run again on the current RTL. The whole block is not laid out, so the
+issue fan-out registers of ``cfi_das_top`` and the wiring between the units are timed only by the whole-block
+synthesis, without the wires of layout.

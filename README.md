@@ -266,8 +266,8 @@ computes the read position from the geometry (exact squares and a square root ro
 interpolates the channel's record there, rotates the sample by the demodulation phase with a CORDIC and weights
 it by a window measured along the array. Each of 32 lanes owns two channels, and one channel slot is issued a
 cycle. The output stream has the order and TUSER meaning of the color-flow processor's input, so the two blocks
-can be chained. It is configured over APB4, and each of its units meets 360 MHz at the ASAP7 slow corner
-when synthesized alone. Its ID register reads 0xDA500001
+can be chained. It is configured over APB4, and meets 360 MHz at the ASAP7 slow corner in its whole-block
+synthesis and in the layout of each unit. Its ID register reads 0xDA500001
 (version 0.1): the block is feature-complete and tested, and its release follows sign-off.
 
 ```
@@ -318,20 +318,24 @@ commits, pages and races), `architecture.rst`, one chapter per unit (`control.rs
 | Accuracy | error power 60 dB below the double-precision output on every test firing, ρ to 4, four geometries | -70.8 dB to -80.4 dB over the 12 channel-data cases (C = 16, 32, 64, M = 1, 4, 16, ρ = 0.25 to 4, flat straight and steered, phased 45° and convex 30°, one convex case with aperture edges exactly on elements under a Hamming window), and -65.9 dB at worst over the study's 360 firings. All 12 isolated point targets peak at the double-precision line and depth, and no depth sample of the phased and convex lines is blank | `make test` (`das_accuracy_*`, `das_finding1_*`, `das_finding4_*`), `make das-precision-study` |
 | Read position | within 2^-16 samples of the double-precision delay | worst 7.6·10⁻⁶ samples over about 12,000 outputs of two lanes per run, every zero case exactly zero | `make test` (`das_lane_unit*`) |
 | Bit-exact model | every output sample equal to the model on every test | every sample of every test, and every color-flow record of the chained tests equal to the color-flow model fed with the beamformer model's output | `make test` |
-| Clock, synthesis | 2,778 ps at the slow corner for each unit alone | every unit meets: control +1,271 ps (55,803 cells), ingest +1,373 ps, line generator +1,528 ps, lane +1,543 ps (42,151 cells and 4 fakeram7_2048x39 each, 32 lanes), summation +1,707 ps, output +1,538 ps. Per-unit figures in the synthesis chapter | `make synth-das-units` |
+| Clock, synthesis | 360 MHz (2,778 ps) at the ASAP7 slow corner, whole block | met as written, with ideal clocks and unbuffered nets, by +93 ps (line generator), and by synthesis's estimate of layout by +232 ps. 905,683 cells, 200,011 flops, 589,512 µm² with 128 fakeram7_2048x39, 8 fakeram7_256x256 and 8 fakeregfile_64x64. Every path between units met as written (worst +171 ps, into the control unit) | `make synth-das` |
+| Clock, synthesis of each unit | 2,778 ps at the slow corner for each unit alone | every unit meets: control +1,271 ps (55,803 cells), ingest +1,373 ps, line generator +1,528 ps, lane +1,543 ps (42,151 cells and 4 fakeram7_2048x39 each, 32 lanes), summation +1,707 ps, output +1,538 ps, on the RTL before the lane took its index as a port and the line generator's products were split (not run again) | `make synth-das-units` |
+| Clock, layout | no negative setup or hold slack at the slow and fast corners, every net routed, no DRC violation | every unit laid out alone at full size meets setup and hold at WC and BC with every net routed and 0 DRC violations: worst setup slack +693 ps and worst hold slack +6.5 ps (both the control unit, 175,455 cells after layout). One lane layout serves all 32. Per-unit figures in the synthesis chapter | `make pnr-das` |
+| Netlists | routed netlists equal to the RTL, block netlist passes a top-level test and leaves reset known from X | all six routed netlists proved equal to their RTL. The netlist of `make synth-das` passes `das_smoke` with its 96 samples equal to the model, and every control output is known after reset from an X start | `make equiv-das`, `make gate-das` |
 | Coverage | 90 % of lines and branches, the test plan's cover points | 99.6 % of 1,029 lines and 98.4 % of 310 branches after the listed exclusions (99.5 % and 98.5 % before), all 121 bins of the test plan's cover points hit, and the 32 cover properties of the RTL reached | `make coverage` (`make coverage-das`) |
 | Mutants | every planted fault caught, at most two waived | 29 of 30 killed, 1 waived as equivalent (d04, proved by eqy) | `make mutants` (`make mutants-das`) |
 | Formal | half ownership at the buffer ports, output order, nothing lost or duplicated between issue and output, the counters | control: the four counters and the page-write refusal, unbounded (k-induction). Summation and output: order, nothing lost, added or reordered, queue never overflows, unbounded (k-induction, depth 24), and progress by BMC to 40 cycles. Ingest and line generator: half ownership and the write bus timing by BMC to 36 cycles at small sizes | `make formal` (`formal-das_ctrl`, `formal-das_order`, `formal-das_halves`) |
 
 ## Known issues
 
-- The block is not signed off. No target synthesizes `cfi_das_top` whole: paths between units (the issue
-  fan-out to 32 lanes, the geometry pages read by every lane, the lane outputs into the adder tree) are timed
-  only against each unit's port budgets, and a whole-block run by hand was stopped after 14 minutes in mapping.
-  There is no layout, equivalence check or gate-level run of the block yet. Among the untimed paths are the
-  ingest's write bus into the 32 lanes, which has no fan-out stage, the ingest's events and handover signals,
-  combinational from the input stream into the line generator and the control unit, and the output's done and
-  saturation events, combinational from `m_axis_tready_i` into the control unit.
+- The block is laid out unit by unit, because it is about 0.9 million cells. The issue fan-out registers of
+  `cfi_das_top` and the wiring between the units (the issue fan-out and the write bus to 32 lanes, the
+  geometry pages read by every lane, the lane outputs into the adder tree) are timed only by the whole-block
+  synthesis, without the wires of layout. Hold buffers are 59 % of the control unit's cells after layout, one
+  or more for each of its 12,428 ports.
+- The whole-block synthesis aims at 80 % of the period, because at 96 % the netlist as written missed by up to
+  396 ps. The per-unit synthesis figures are of the RTL before the lane took its index as a port and the line
+  generator's products were split for that run, and were not measured again.
 - The read position is within 2^-17 samples of the exact delay of the focal point and transmit time that the
   lane receives, which are rounded to 2^-16 samples when they are stepped. Against the exactly stepped values
   of the line table it is within 1.2·2^-16 samples (`make das-precision-study`). The accuracy target is met
@@ -367,10 +371,11 @@ The test command is `make ci`, which runs `make lint` and `make elab`, then `mak
 over the three blocks. `.ci/run` calls it, and it took 38 minutes on 8 cores (`bash .ci/run` from a clean
 clone with an empty HOME, 306 tests), with synthesis and layout runs sharing the machine for part of that
 time. `make synth`, `make synth-ecf-units`, `make synth-das-units`, `make pnr` and `make netcheck` run outside
-CI. The color-flow processor and the
-eigenvector clutter filter are laid out unit by unit from one flow configuration (`syn/config.mk`) and one SDC
-(`syn/cfi.sdc`): every color-flow unit at full size, and the eigenvector clutter filter's units whole or as their
-sub-units, as its known issues say. The beamformer has no layout yet.
+CI. Each block is over 40,000 cells, so each is
+laid out unit by unit from one flow configuration (`syn/config.mk`) and one SDC (`syn/cfi.sdc`), every unit at
+full size: every color-flow and beamformer unit whole, and the eigenvector clutter filter's units whole except
+the solver, which is laid out as its sub-units, as its known issues say. `make pnr` lays out two units at a
+time on four cores each (`PNR_JOBS` and `NUM_CORES` change that).
 
 | target | what it does |
 | --- | --- |
@@ -380,11 +385,11 @@ sub-units, as its known issues say. The beamformer has no layout yet.
 | `make formal` | SymbiYosys proofs at small sizes, one target a proof (`make formal-NAME`): the color-flow corner turn, AXI writer and control counters, and the filter's corner turn with its ingest, its control with its ingest, and its block store, and the beamformer's control, its ingest with its line generator, and its summation with its output |
 | `make coverage` | the same tests in Verilator, line, branch and cover-point coverage of each block's `rtl/` files (`make coverage-cfi`, `make coverage-ecf`, `make coverage-das`) |
 | `make mutants` | the 30 planted faults of each of `dv/mutants/table.tsv`, `dv/ecf/mutants/table.tsv` and `dv/das/mutants/table.tsv`, each run on a copy against its test (`make mutants-cfi`, `make mutants-ecf`, `make mutants-das`) |
-| `make synth` | synthesis of both blocks at the slow corner, the eigenvector clutter filter with its units kept (`make synth-ecf`), reports in `build/synth/` and `build/synth_ecf/` |
+| `make synth` | synthesis of the three blocks at the slow corner, the color-flow processor flat (`make synth-cfi`), the eigenvector clutter filter and the beamformer with their units kept (`make synth-ecf`, `make synth-das`), reports in `build/synth/`, `build/synth_ecf/` and `build/synth_das/`. Each fails on a negative setup slack, and the last two also on one by the estimate of layout |
 | `make synth-ecf-units` | each unit of the eigenvector clutter filter synthesized alone, a line of cells, area and slack per unit |
 | `make synth-das-units` | each unit of the beamformer synthesized alone, a line of cells, area and slack per unit (`UNITS=` and `SYNTH_THREADS=` pick units and threads) |
-| `make pnr` | layout of each unit of both blocks at both corners, then `make netcheck`; `make pnr-ecf` lays out the eigenvector clutter filter alone, and `UNITS=` names units or sub-units |
-| `make netcheck` | routed netlists against the RTL (`make equiv-cfi`, `make equiv-ecf`) and each block's synthesized netlist in the simulator from X and through a top-level test (`make gate-cfi`, `make gate-ecf`) |
+| `make pnr` | layout of each unit of the three blocks at both corners, then `make netcheck`; it fails on any unit that misses setup or hold at either corner, leaves a net unrouted, has a DRC violation or an unconstrained port. `make pnr-ecf` and `make pnr-das` lay out one block alone, and `UNITS=` names units or sub-units |
+| `make netcheck` | routed netlists against the RTL (`make equiv-cfi`, `make equiv-ecf`, `make equiv-das`) and each block's synthesized netlist in the simulator from X and through a top-level test (`make gate-cfi`, `make gate-ecf`, `make gate-das`) |
 | `make tables` | regenerates the estimator's constant tables, the reciprocal square root's seed table and the beamformer's reciprocal seed table |
 | `make cases` | regenerates the clutter cases of `dv/tests/cases` from a fixed seed |
 | `make precision-study` | the bit-exact study of the wall filter's fraction bits over the full-band clutter cases |
