@@ -22,7 +22,7 @@ case $block in
   das)
     out=${GATE_OUT:-build/netcheck/gate_das}
     top=cfi_das_top
-    synth=(bash tools/synth_das.sh "$out/synth" "$threads")
+    synth=(bash tools/synth_kept.sh tools/synth_das.tcl cfi_das_top "$out/synth" "$threads")
     check_timing=0
     ;;
   *)

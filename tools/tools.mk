@@ -7,5 +7,5 @@ ELAB ?= bash tools/elab.sh
 SYNTH_RUN ?= gatesyn tools/synth.tcl
 SYNTH_CHECK ?= bash tools/synth_check.sh
 SYNTH_UNIT_RUN ?= gatesyn tools/synth_unit.tcl
-SYNTH_ECF_RUN ?= bash tools/synth_ecf.sh
-SYNTH_DAS_RUN ?= bash tools/synth_das.sh
+SYNTH_ECF_RUN ?= bash tools/synth_kept.sh tools/synth_ecf.tcl cfi_ecf_top
+SYNTH_DAS_RUN ?= bash tools/synth_kept.sh tools/synth_das.tcl cfi_das_top

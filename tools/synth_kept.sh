@@ -1,13 +1,15 @@
 #!/usr/bin/env bash
-# words: output folder and thread count; the log goes to the folder, and summary.rpt takes the estimate's
-# result lines, which only the log holds
+# words: the block's synthesis script, its top, the output folder and the thread count; the log goes to the
+# folder, and summary.rpt takes the estimate's result lines, which only the log holds
 set -uo pipefail
-out=$1
-threads=$2
+script=$1
+top=$2
+out=$3
+threads=$4
 mkdir -p "$out"
-rm -f "$out"/*.rpt "$out/cfi_ecf_top.v"
+rm -f "$out"/*.rpt "$out/$top.v"
 start=$SECONDS
-gatesyn tools/synth_ecf.tcl "$out" "$threads" >"$out/synth.log" 2>&1
+gatesyn "$script" "$out" "$threads" >"$out/synth.log" 2>&1
 rc=$?
 {
   echo "wall time $((SECONDS - start)) s, exit status $rc"
