@@ -228,6 +228,9 @@ Its known issues are listed below. None of them is a missing feature, a data cor
 - The whole-block synthesis meets the clock as written by only 6.9 ps, in a solver lane's product stage. It
   aims at 78 % of the period to get there, and has 8 % more cells than the netlist built at 96 % before the
   solver lane was rebuilt for it.
+- The line and branch coverage build of the solver bench takes about 20 minutes in Verilator on a busy
+  machine (`make coverage-ecf`, in `.ci/run`), because each of the 32 solver lanes' four full-adder reductions
+  is written out bit by bit.
 - The accuracy target is met with a thin margin. The lowest case has 99.61 % of its pixels within bounds, and
   the misses are pixels whose output is mostly noise because the blood was removed with the clutter.
 - The testbench accepts counters and status bits within 8 cycles of their port event. Publication is not seen
