@@ -371,10 +371,10 @@ commits, pages and races), `architecture.rst`, one chapter per unit (`control.rs
 
 The test command is `make ci`, which runs `make lint` and `make elab`, then `make formal`, `make coverage` and
 `make mutants` side by side, each with its own build folder and a share of the cores, and `make test` last,
-over the three blocks. `.ci/run` calls it, and it took 38 minutes on 8 cores (`bash .ci/run` from a clean
-clone with an empty HOME, 306 tests), with synthesis and layout runs sharing the machine for part of that
-time. `make synth`, `make synth-ecf-units`, `make synth-das-units`, `make pnr` and `make netcheck` run outside
-CI. Each block is over 40,000 cells, so each is
+over the three blocks. `.ci/run` calls it, and it took 69 minutes on 8 cores (`bash .ci/run` from a clean
+clone with an empty HOME, 306 tests, 61 of those minutes in the clutter filter's coverage), with synthesis and
+layout runs sharing the machine. `make synth`, `make synth-ecf-units`, `make synth-das-units`, `make pnr` and
+`make netcheck` run outside CI. Each block is over 40,000 cells, so each is
 laid out unit by unit from one flow configuration (`syn/config.mk`) and one SDC (`syn/cfi.sdc`), every unit at
 full size: every color-flow and beamformer unit whole, and the eigenvector clutter filter's units whole except
 the solver, which is laid out as its sub-units, as its known issues say. `make pnr` lays out two units at a
