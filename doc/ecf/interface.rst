@@ -208,8 +208,8 @@ With ``m_axis_tready_i`` held high and a fixed legal configuration with T(N, K, 
 waits for the solver before the block's last pixel, and in steady state the input stalls by
 T(N, K, I) - P·N cycles per block.
 
-A change of N, P or K by a commit can cost one stall while the blocks before it drain. It is at most
-P_old·N_old + T(N_old, K_old, I_old) cycles.
+A change of N, P or K by a commit can stall the input more than once while the blocks before it drain. The
+stalls of one commit add up to at most P_old·N_old + T(N_old, K_old, I_old) cycles.
 
 Latency is counted from the edge that accepts a block's last beat to the edge that presents its first output
 beat. With the output unstalled and no earlier block in the pipeline it is at most S + T(N, K, I) + N + 64 cycles.

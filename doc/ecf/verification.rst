@@ -160,7 +160,7 @@ of reset, each decided from the model's state before that edge:
   pending set all have the same N, P and K, each has T(N, K, I) ≤ P·N, and ``m_axis_tready_i`` has been high
   on every edge since the oldest of those blocks was accepted, this edge included. With no block in the
   pipeline only the sets count. A change of N, P or K therefore ends steady state until every block of the
-  old shape has left, which leaves out the commit stall that the Interface chapter allows, and an output stall
+  old shape has left, which leaves out the commit stalls that the Interface chapter allows, and an output stall
   ends it until every block accepted before the stall has left.
 
 Each test prints how many edges each rule covered. The throughput tests with T(N, K, I) ≤ P·N fail when the

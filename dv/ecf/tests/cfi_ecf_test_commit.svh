@@ -151,8 +151,8 @@ class cfi_ecf_test_commit extends cfi_ecf_test_base;
     expect_rank(int'(cfg_a.rank), "request applied by clearing ENABLE");
   endtask
 
-  // A change of N, P or K behind back-to-back blocks with the output unstalled. The one stall it may cost
-  // is at most P_old·N_old + T(N_old, K_old, I_old) cycles.
+  // A change of N, P or K behind back-to-back blocks with the output unstalled. The stalls of one commit add
+  // up to at most P_old·N_old + T(N_old, K_old, I_old) cycles; this task checks the longest of them.
   task reshape(int pair);
     cfi_ecf_cfg_t first;
     cfi_ecf_cfg_t second;

@@ -243,6 +243,8 @@ Its known issues are listed below. None of them is a missing feature, a data cor
 - Outside the steady state of a fixed configuration, the input ready is checked only through the stall bounds,
   and the steady state is taken to begin after the first block that stalls, which the runs show but nothing
   proves.
+- The reshape tests (`ecf_commit_reshape_*`) check the longest input stall of a commit against
+  P_old·N_old + T(N_old, K_old, I_old), not the sum of its stalls, which is what the interface chapter bounds.
 - The random reset tests put at least one round of traffic between resets, and no illegal request is decided
   on the edge of a block start.
 - One run of `ecf_illegal_3` in a Verilator coverage build of an earlier revision, before the filter's
